@@ -140,6 +140,15 @@ commit, and the retire and watermark update follow one cycle later. A
 fragment that closes after the commit is late, and its cells are freed by
 the walker.
 
+A header of an ID-ordered class in data-driven mode that opens an event
+older than its class's newest opened ID is an out-of-order open. The decide
+stage already compares every miss with that ID, so it marks the open record
+as out of order instead of dropping the header. The lane keeps a count of
+free places in the scheduler's out-of-order set. It takes one at each such
+open and gets them back as the scheduler frees them. With no place left the
+open is refused like an open without space (retry or drop by class), and each
+freed place also steps the release counter, so a retried port looks again.
+
 A handle returns to its free list when the event is closed, every accepted
 port has closed, the scheduler has released it, and the walker has finished
 any job for it. An expiry carries the handle's two-bit open generation and is
@@ -172,6 +181,19 @@ is the event's byte count, reported by the output when it finishes. A
 discarded event is released at once (completion order) or when it reaches
 the head of its queue (ID order). Releases leave one per cycle from pending
 bits per handle, so a burst of discards cannot overflow a queue.
+
+An ID-ordered queue is a linked list in opening order, which is ID order
+as long as its events open in order. An out-of-order open is not linked.
+It goes into a set of 8 entries shared by all queues, each holding the
+handle, the event ID and the queue, and an 8 x 8 age matrix that is written
+when an entry is filled, by comparing the new ID with the IDs already held.
+So the oldest entry of each queue is found from the matrix bits alone,
+without a compare at the head choice. Each queue offers the older of its
+linked head and its oldest entry, and that compare of two IDs is registered
+ahead of the offer. An entry is freed when its event is dispatched or skipped,
+and the free is reported to the ID lane. A full set refuses out-of-order
+opens until an entry frees. In the worst case (a port held by retry whose
+fragments the 8 held events wait for) that costs one class timeout.
 
 ``evb_egress`` sends the event header in the cycle it takes the event, then
 reads the descriptor of each received port, one ahead, and walks the four

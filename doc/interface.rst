@@ -450,10 +450,25 @@ Data-driven mode
 
 With ``MODE.DATA_DRIVEN`` set, the first header of an event opens it and
 starts its timer. Trigger accepts are taken, counted, and otherwise ignored.
-A header of no open event that is not late opens a new event. In an
-ID-ordered class, a header that would open an event older than the newest
-opened event of that class is late, so the events of such a class open in
-ascending ID order.
+A header of no open event that is not late opens a new event. Lateness is
+judged by the watermark and the recently closed events alone (see
+`Late fragments`_), so an event of an ID-ordered class can open after a newer
+event of its class has opened, for example when the fragment that would have
+opened it first was lost on its link. Such an event is an out-of-order open.
+It still leaves in its place in ID order (see `Output order and
+destinations`_).
+
+The block holds up to 8 out-of-order events at a time, over all classes and
+destinations, from their open until they have been sent or discarded. A
+header that would open a ninth is refused as an open is refused for space
+(see `Admission`_). A lossless class answers retry, and its port waits until
+an out-of-order place, cells, a handle or a table entry are released. A lossy
+class drops the whole event. ``OUT_OF_ORDER_FULL`` counts each such refusal
+and ``OUT_OF_ORDER_OPENS`` each out-of-order open. Note that a port held by
+such a retry cannot send the fragments that the held out-of-order events may
+be waiting for, so in that case places are freed only as those events time
+out. In trigger-driven mode accepts open events in ascending ID order per
+class, so no event opens out of order.
 
 Fragments of one new event from two ports meet only in the ID lane, one
 header per cycle. The first opens the event and the second joins it, whatever
@@ -563,8 +578,12 @@ Each class picks the destination of its events at open by its
 A class's ``ID_ORDERED`` bit selects its output order. In ID order, the
 events of the class on one destination leave in ascending ID order (serial
 arithmetic), and an event that has not closed holds back the later events of
-its class on that destination. In completion order, they leave in the order
-they closed. On one destination, the classes with an event ready share the
+its class on that destination. An out-of-order open leaves ahead of the newer
+events of its class that are still waiting on its destination. A discarded
+event is skipped in its place. Because every sent event has closed and moved
+its class's watermark, a header older than an event already sent on its
+destination is late, so no event leaves after a newer one of its class and
+destination. In completion order, they leave in the order they closed. On one destination, the classes with an event ready share the
 output by deficit round robin with ``QUANTUM_BYTES`` per class, so over time
 each busy class gets bytes in proportion to its quantum. The interleaving of
 events of different classes is otherwise free. A stalled destination delays
@@ -888,6 +907,13 @@ cycle.
    * - 0x59C
      - ``ACCEPTS_RECEIVED``
      - Trigger accepts taken from the FIFO.
+   * - 0x5A0
+     - ``OUT_OF_ORDER_OPENS``
+     - Events of ID-ordered classes opened after a newer event of their
+       class.
+   * - 0x5A4
+     - ``OUT_OF_ORDER_FULL``
+     - Opens refused because 8 out-of-order events were held.
    * - 0x600 + 4 x k
      - ``BUSY_TIME``
      - Cycles with BUSY cause ``k`` asserted, ``k`` from 0 to 5. These
