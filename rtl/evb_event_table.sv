@@ -37,6 +37,11 @@ module evb_event_table
     output logic                             release_o,
     input  wake_count_t                      release_count_i,
 
+    // Out-of-order places freed by the scheduler
+    // verilator lint_off UNUSEDSIGNAL
+    input side_count_t out_of_order_freed_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     // Fragment closes
     input port_mask_t                 close_valid_i,
     input frag_close_t [NumPorts-1:0] close_i,

@@ -801,7 +801,8 @@ module evb_id_lane
           cls: open_cls,
           bcid: open_entry.bcid,
           hint: trigger_mode ? accept_4_q.trig.hint : '0,
-          hint_valid: trigger_mode && accept_4_q.trig.hint_valid
+          hint_valid: trigger_mode && accept_4_q.trig.hint_valid,
+          out_of_order: 1'b0
       };
 
       info_write_valid_q <= event_open;

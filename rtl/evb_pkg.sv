@@ -11,18 +11,21 @@ package evb_pkg;
   localparam int unsigned NumHandles = 8;
   localparam int unsigned NumSets = 2;
   localparam int unsigned NumCamEntries = 2;
+  localparam int unsigned NumSideEntries = 2;
 `elsif EVB_BUILD_REDUCED
   localparam int unsigned NumPorts = 4;
   localparam int unsigned NumCells = 1024;
   localparam int unsigned NumHandles = 64;
   localparam int unsigned NumSets = 16;
   localparam int unsigned NumCamEntries = 8;
+  localparam int unsigned NumSideEntries = 8;
 `else
   localparam int unsigned NumPorts = 16;
   localparam int unsigned NumCells = 32768;
   localparam int unsigned NumHandles = 512;
   localparam int unsigned NumSets = 128;
   localparam int unsigned NumCamEntries = 8;
+  localparam int unsigned NumSideEntries = 8;
 `endif
 
   // Fixed structure
@@ -57,6 +60,7 @@ package evb_pkg;
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned CamW = (NumCamEntries > 1) ? $clog2(NumCamEntries) : 1;
   localparam int unsigned CamCountW = $clog2(NumCamEntries + 1);
+  localparam int unsigned SideCountW = $clog2(NumSideEntries + 1);
   localparam int unsigned EventIdW = 32;
   localparam int unsigned BcidW = 12;
   localparam int unsigned ClassW = $clog2(NumClasses);
@@ -94,6 +98,7 @@ package evb_pkg;
   typedef logic [HandleCountW-1:0] handle_count_t;
   typedef logic [SetW-1:0] set_t;
   typedef logic [CamCountW-1:0] cam_count_t;
+  typedef logic [SideCountW-1:0] side_count_t;
   typedef logic [EventIdW-1:0] event_id_t;
   typedef logic [BcidW-1:0] bcid_t;
   typedef logic [ClassW-1:0] class_t;
@@ -312,6 +317,7 @@ package evb_pkg;
     bcid_t     bcid;
     dest_t     hint;
     logic      hint_valid;
+    logic      out_of_order;
   } open_rec_t;
 
   // Close commit decision
@@ -377,6 +383,8 @@ package evb_pkg;
     logic                        orphan;
     logic                        duplicate;
     logic                        refused;
+    logic                        out_of_order_open;
+    logic                        out_of_order_full;
     class_t                      header_cls;
     logic                        accept_received;
     logic                        accept_rejected;

@@ -29,6 +29,9 @@ module evb_sched
     output logic    release_valid_o,
     output handle_t release_handle_o,
 
+    // Out-of-order places freed this cycle
+    output side_count_t out_of_order_freed_o,
+
     // Status
     output logic idle_o
 );
@@ -98,7 +101,9 @@ module evb_sched
 
   // Open path
   logic chosen_valid;
+  // verilator lint_off UNUSEDSIGNAL
   open_rec_t chosen_open;
+  // verilator lint_on UNUSEDSIGNAL
   dest_t chosen_dest;
   handle_count_t [NumDests-1:0] load_q;
 
@@ -689,6 +694,7 @@ module evb_sched
   end
 
   assign release_valid_o  = release_valid_q;
+  assign out_of_order_freed_o = '0;
   assign release_handle_o = release_handle_q;
   assign idle_o           = idle_q;
 

@@ -137,6 +137,7 @@ module evb_top
   logic table_release;
   logic open_valid;
   open_rec_t open;
+  side_count_t out_of_order_freed;
   logic [NumHandles-1:0] complete;
   logic [NumCommitSlots-1:0] commit_valid;
   commit_t [NumCommitSlots-1:0] commit;
@@ -390,6 +391,7 @@ module evb_top
       .unseen_return_cells_o (unseen_return_cells),
       .release_o             (table_release),
       .release_count_i       (release_count),
+      .out_of_order_freed_i  (out_of_order_freed),
       .close_valid_i         (close_valid),
       .close_i               (close),
       .open_valid_o          (open_valid),
@@ -483,6 +485,7 @@ module evb_top
       .done_i          (done),
       .release_valid_o (sched_release_valid),
       .release_handle_o(sched_release_handle),
+      .out_of_order_freed_o(out_of_order_freed),
       .idle_o          (sched_idle)
   );
 
