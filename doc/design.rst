@@ -171,6 +171,52 @@ so the ID lane can open one event per cycle on it. Each enabled lossless
 class has an effective reservation of at least one maximum event, and keeps
 one handle and one overflow entry that other classes cannot take.
 
+Input rate and the cell budget
+------------------------------
+
+Admission guarantees that an admitted event never waits for space, so the
+buffer must hold every open event whole: the fragments its ports have stored
+and the cells still owed to the ports that have not sent theirs. This sets
+the input rate when lengths are drawn independently on each port.
+
+A fragment of uniform length from 64 B to 16 KiB takes its length plus the
+header and trailer at 4 B per cycle, on average 2,060 cycles with a standard
+deviation of 1,180 cycles. After the 97 fragments of a 200,000-cycle run, the
+position of one port spreads by about 1,180 x sqrt(97), which is 11,600
+cycles or 5.6 events, and 16 ports span about 3.5 of those spreads, which is
+20 events. Every event between the slowest and the fastest port is open. On
+average each needs 16 x 128.5 cells, about 2,060, so 20 of them need about
+41,000 cells against the buffer's 32,768, even if every fragment's size were
+known at open. The buffer holds about 16 average events, so once the ports
+drift further apart than that the leading ports wait for opens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Value
+     - Source
+   * - Mean cells of one event, 16 ports
+     - 2,060
+     - 16 x mean of ceil(length / 64 B)
+   * - Drift between the slowest and fastest port after 200,000 cycles
+     - about 20 events
+     - range of 16 ports, 3.5 x 5.6 events
+   * - Cells needed for the open events
+     - about 41,000
+     - 20 x 2,060
+   * - ``tready`` duty, independent lengths
+     - 95.8%
+     - ``tb/throughput`` (``make test UNIT=tb``)
+   * - ``tready`` duty, complementary lengths
+     - 100.0%
+     - ``tb/throughput_pairs`` (``make test UNIT=tb``)
+
+So the 98% target is missed by the budget, not by a pipeline stage, and the
+admission rule is kept. With complementary lengths (``L`` and 16,448 B - ``L``
+in turn) the ports stay together and the duty is 100%.
+
 Output path
 -----------
 
