@@ -143,11 +143,24 @@ the walker.
 A header of an ID-ordered class in data-driven mode that opens an event
 older than its class's newest opened ID is an out-of-order open. The decide
 stage already compares every miss with that ID, so it marks the open record
-as out of order instead of dropping the header. The lane keeps a count of
-free places in the scheduler's out-of-order set. It takes one at each such
-open and gets them back as the scheduler frees them. With no place left the
-open is refused like an open without space (retry or drop by class), and each
-freed place also steps the release counter, so a retried port looks again.
+as out of order instead of dropping the header. A miss more than 2^30 older
+than the newest opened ID is late. The newest opened ID has a valid bit, so
+the first open of a class after reset or a run start is in order.
+
+The lane keeps the places of the scheduler's out-of-order set as credits: a
+count of free places and, per class, the places it holds. It takes one at
+each out-of-order open and gets them back per class as the scheduler frees
+them. A class may take a place only while the free places outnumber the
+enabled lossless classes other than itself that hold none, so each enabled
+lossless class always finds one. Without a place the open is refused like an
+open without space (retry or drop by class, with the tombstone of a dropped
+event). Each returned place steps the release counter in the same cycle as
+the credit, so a retry answered with the count read before the return still
+sees the counter move.
+
+A class's watermark and newest accepted and opened IDs are cleared when they
+fall more than 2^30 behind the newest ID of any header or accept. One class
+is checked per cycle, which is far faster than IDs can advance by 2^30.
 
 A handle returns to its free list when the event is closed, every accepted
 port has closed, the scheduler has released it, and the walker has finished
@@ -236,10 +249,18 @@ when an entry is filled, by comparing the new ID with the IDs already held.
 So the oldest entry of each queue is found from the matrix bits alone,
 without a compare at the head choice. Each queue offers the older of its
 linked head and its oldest entry, and that compare of two IDs is registered
-ahead of the offer. An entry is freed when its event is dispatched or skipped,
-and the free is reported to the ID lane. A full set refuses out-of-order
-opens until an entry frees. In the worst case (a port held by retry whose
-fragments the 8 held events wait for) that costs one class timeout.
+ahead of the offer. The registered choice has a valid bit that any change of
+the linked head or of the queue's oldest entry (link, fill, dispatch, skip)
+clears, and the queue offers nothing until it has been computed again. An
+entry is freed when its event is dispatched or skipped, and the free is
+reported to the ID lane with its class.
+
+An ID-ordered event is offered no earlier than 16 cycles after its close
+record reaches the scheduler. The commit moves the watermark where the decide
+stage sees it 3 cycles later, and an out-of-order open decided before that
+reaches the set and the registered choice within 8 more cycles, so by the
+time the event can leave, every older header has either been judged late or
+taken its place ahead of it. Completion-ordered events do not wait.
 
 ``evb_egress`` sends the event header in the cycle it takes the event, then
 reads the descriptor of each received port, one ahead, and walks the four

@@ -166,3 +166,98 @@ Second review
      - ``buffer/buffer_leak``, ``csr/csr_all``, ``admit/admit_random``.
        Fixed. Unit tests only, because the top-level testbench cannot inject
        a link error.
+
+Review of out-of-order opens
+----------------------------
+
+The change that lets an ID-ordered class in data-driven mode open an event
+after a newer one was reviewed against the requirements before its RTL was
+written. Every case below uses an ID-ordered class in data-driven mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Event 20 times out and is committed at cycle C and sent at C+1. A
+       header of event 15 decided at C+2 still sees the old watermark and
+       opens out of order, so 15 leaves after 20. A header of 15 decided at
+       C-1 reaches the set after 20 has been offered, with the same result.
+     - High
+     - An ID-ordered event is offered no earlier than 16 cycles after its
+       close, which covers the watermark update and the way of an
+       out-of-order open into the set. The specification lets a header older
+       than a just-closed event be late or open ahead of it.
+     - ``sched/sched_out_of_order``, ``tb/id_order_loss``
+   * - The registered choice between a queue's linked head and its oldest
+       set entry is one cycle stale after a skip, so the next offer takes the
+       wrong side and sends a newer event first.
+     - High
+     - The registered choice has a valid bit that every change of either
+       side clears, and the queue offers nothing until it is recomputed.
+     - ``sched/sched_out_of_order``
+   * - A stalled destination keeps 8 closed out-of-order events of a lossy
+       class in the set, so a lossless port answered retry for a place waits
+       forever and every event expecting it times out.
+     - High
+     - Each enabled lossless class keeps one place that no other class can
+       take.
+     - ``event_table/event_table_out_of_order``, ``tb/id_order_full_lossless``
+   * - Lossless retry for a place: the place frees in the cycle of the
+       refusal, and a port that waits for the next release sleeps with a
+       place free.
+     - High
+     - The retry carries the release count read at the decision, and a
+       returned place steps that counter in the same cycle as its credit.
+     - ``event_table/event_table_out_of_order``, ``tb/id_order_full_lossless``
+   * - Lossy class, set full: port P's header of X is refused, a place
+       frees, and port Q's header of X then opens X, which is later sent as
+       a partial event.
+     - High
+     - A refused lossy open leaves a tombstone with reason dropped, as for a
+       refusal for space, so later headers of X are dropped.
+     - ``tb/id_order_full_lossy``
+   * - With no watermark, IDs that span more than 2^31 make the age matrix
+       cyclic, and the entries involved are never offered or freed.
+     - High
+     - A header more than 2^30 older than its class's newest opened ID is
+       late, so the IDs of one class in flight span less than 2^30.
+     - ``event_table/event_table_out_of_order``
+   * - A port held by retry for a place can wait for the timeout of another
+       class, not its own, and its header can be late when it is sent again.
+     - Medium
+     - The specification states the bound and that a retried header is
+       judged again.
+     - Specification change only.
+   * - The specification and the design disagree on when a place is held,
+       and the refusal count depends on lost wake-ups, so a model cannot
+       predict OUT_OF_ORDER_FULL or a refusal near the limit.
+     - Medium
+     - The specification defines the held interval as the design has it,
+       leaves the outcome free within 16 cycles of a place freeing, and
+       counts every refused answer.
+     - ``tb/id_order_full_lossy``
+   * - The newest opened ID has no stated empty state, so after reset a run
+       starting above 2^31 opens its first events out of order.
+     - Medium
+     - The newest opened ID has a valid bit, and the first open of a class
+       is in order.
+     - ``tb/watermark_reset``, ``event_table/event_table_out_of_order``
+   * - A run start with out-of-order events still held mixes old and new
+       runs in the set.
+     - Low
+     - None needed. A run start is rejected unless the block is drained,
+       and the set is empty then.
+     - ``tb/cfg_drained``
+   * - A class idle for more than 2^31 IDs sees every new ID as older than
+       its watermark, so its events are dropped as late. An ID exactly 2^31
+       ahead moved the watermark onto itself.
+     - High
+     - A class's watermark and newest IDs are cleared once they are more
+       than 2^30 behind the newest ID seen on any header or accept, checked
+       one class per cycle. The move of the watermark to the looked-up ID is
+       removed.
+     - ``event_table/event_table_out_of_order``, ``tb/watermark_reset``

@@ -458,16 +458,37 @@ opened it first was lost on its link. Such an event is an out-of-order open.
 It still leaves in its place in ID order (see `Output order and
 destinations`_).
 
-The block holds up to 8 out-of-order events at a time, over all classes and
-destinations, from their open until they have been sent or discarded. A
-header that would open a ninth is refused as an open is refused for space
-(see `Admission`_). A lossless class answers retry, and its port waits until
-an out-of-order place, cells, a handle or a table entry are released. A lossy
-class drops the whole event. ``OUT_OF_ORDER_FULL`` counts each such refusal
-and ``OUT_OF_ORDER_OPENS`` each out-of-order open. Note that a port held by
-such a retry cannot send the fragments that the held out-of-order events may
-be waiting for, so in that case places are freed only as those events time
-out. In trigger-driven mode accepts open events in ascending ID order per
+After reset or a run start a class has no newest opened ID, and its first
+open is in order. A header more than 2^30 older than its class's newest
+opened ID is late, so the events of one class in flight span less than 2^30
+IDs and ID order is well defined among them.
+
+The block has 8 out-of-order places, shared by all classes and destinations.
+An out-of-order event holds its place from its open until it is handed to its
+output or, if discarded, until it is skipped at the head of its queue. Each
+enabled lossless class keeps one place that no other class can take: a class
+can take a place only while the free places outnumber the enabled lossless
+classes other than itself that hold no place. A header that would open an
+out-of-order event without a place is refused as an open is refused for space
+(see `Admission`_). A lossless class answers retry, and its port sends the
+header again once an out-of-order place, cells, a handle or a table entry
+have been released after the refusal. The header is then judged again, and
+it can have become late in the meantime. A lossy class drops the whole event,
+and later fragments of the event are dropped as for any refused lossy event.
+
+``OUT_OF_ORDER_OPENS`` counts the out-of-order opens and
+``OUT_OF_ORDER_FULL`` the refused headers, each retry answer included, so
+for a lossless class its value depends on timing. A place is returned to the
+lookup a few cycles after it frees, so an out-of-order open within 16 cycles
+of a place freeing can be refused or opened, and you must accept either.
+
+A port held by such a retry cannot send the fragments that the held
+out-of-order events may still wait for. Those places then free only as their
+events time out and leave, so the port can wait for the largest
+``TIMEOUT_CYCLES`` of the classes holding places, plus 300 cycles, plus the
+time their destinations take to send them. Each lossless class's own
+reserved place avoids this wait for the first out-of-order event of that
+class. In trigger-driven mode accepts open events in ascending ID order per
 class, so no event opens out of order.
 
 Fragments of one new event from two ports meet only in the ID lane, one
@@ -483,8 +504,7 @@ serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 2^32`` lies
 between 1 and 2^31 - 1. A header that matches no open event is late when its
 class's watermark is the same ID or newer than it, or when the ID belongs to a
 recently closed event that the table still remembers. An ID exactly 2^31 away
-from the watermark is therefore not late, and its lookup moves the watermark
-forward. A late fragment is
+from the watermark is therefore not late. A late fragment is
 counted and dropped and never reopens an event. A fragment that was accepted
 into an open event but ends after the event closed is late as well. It is
 counted and its stored data is freed.
@@ -493,9 +513,11 @@ Watermarks, the newest accept and newest opened IDs, the record of recently
 closed events and each port's previous ID are cleared by reset and by the
 start-of-run command (``CTRL.RUN_START``). A configuration load leaves them
 unchanged. After reset or a run start a class has no watermark, so no ID of
-that class is late until one of its events closes. A watermark that is more
-than 2^30 older than the ID being looked up is moved forward to it, so a
-class that has been idle for a long time is not left behind.
+that class is late until one of its events closes. A class's watermark,
+newest accepted ID and newest opened ID are also cleared once they are more
+than 2^30 older than the newest event ID that any header or accept has
+carried, so a class that has been idle for a long time is not left behind.
+The block checks one class per cycle, so this takes at most 4 cycles.
 
 Admission
 ~~~~~~~~~
@@ -580,10 +602,12 @@ events of the class on one destination leave in ascending ID order (serial
 arithmetic), and an event that has not closed holds back the later events of
 its class on that destination. An out-of-order open leaves ahead of the newer
 events of its class that are still waiting on its destination. A discarded
-event is skipped in its place. Because every sent event has closed and moved
-its class's watermark, a header older than an event already sent on its
-destination is late, so no event leaves after a newer one of its class and
-destination. In completion order, they leave in the order they closed. On one destination, the classes with an event ready share the
+event is skipped in its place. An event of an ID-ordered class starts to
+leave no earlier than 16 cycles after its close, by which time its close has
+moved its class's watermark for every header still being looked up. So a
+header older than an event that closed shortly before is either late or
+opens out of order ahead of it, and you must accept either outcome. Either
+way no event leaves after a newer event of its class and destination. In completion order, they leave in the order they closed. On one destination, the classes with an event ready share the
 output by deficit round robin with ``QUANTUM_BYTES`` per class, so over time
 each busy class gets bytes in proportion to its quantum. The interleaving of
 events of different classes is otherwise free. A stalled destination delays

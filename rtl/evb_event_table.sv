@@ -39,7 +39,7 @@ module evb_event_table
 
     // Out-of-order places freed by the scheduler
     // verilator lint_off UNUSEDSIGNAL
-    input side_count_t out_of_order_freed_i,
+    input side_count_t [NumClasses-1:0] out_of_order_freed_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // Fragment closes

@@ -29,8 +29,8 @@ module evb_sched
     output logic    release_valid_o,
     output handle_t release_handle_o,
 
-    // Out-of-order places freed this cycle
-    output side_count_t out_of_order_freed_o,
+    // Out-of-order places freed this cycle, per class
+    output side_count_t [NumClasses-1:0] out_of_order_freed_o,
 
     // Status
     output logic idle_o

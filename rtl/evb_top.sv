@@ -137,7 +137,7 @@ module evb_top
   logic table_release;
   logic open_valid;
   open_rec_t open;
-  side_count_t out_of_order_freed;
+  side_count_t [NumClasses-1:0] out_of_order_freed;
   logic [NumHandles-1:0] complete;
   logic [NumCommitSlots-1:0] commit_valid;
   commit_t [NumCommitSlots-1:0] commit;
