@@ -98,10 +98,19 @@ Each port keeps two fragment records. The front record is parsed and looked
 up while the back record, already accepted and ended, finishes its cells,
 link writes, descriptor and close. So a port starts the next header while
 the previous fragment is still being written, and takes one word per cycle
-across fragment boundaries. The header check is computed when word 2
-arrives and the lookup request leaves in the next cycle. The packer fills two
-cells while the disposition is pending and lowers ``tready`` only when a word
-needs a third cell.
+across fragment boundaries once its fragments are longer than the lookup
+time. The header check is computed when word 2 arrives and the lookup request
+leaves in the next cycle. The packer fills two cells while the disposition is
+pending and lowers ``tready`` only when a word needs a third cell.
+
+The port also follows the word position ahead of its two-word input queue.
+It loads the length field as word 2 goes in, and when the next word is the
+trailer it registers a hold until the front record has its final answer or
+needs none. ``tready`` is the queue's registered ready gated by that
+registered hold, so it has no path from the port inputs. Holding the trailer bounds the
+work left after the last trailer of an event. Without it, 16 empty fragments
+that end together leave their headers queued at the ID lane, and the last
+one is answered 15 cycles after the first.
 
 The 16 header requests meet in a round-robin arbiter in ``evb_top``. The
 response of the ID lane returns to its port five cycles after the lane takes

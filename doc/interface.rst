@@ -201,8 +201,33 @@ Word acceptance
 A port takes one word per cycle while ``frag_tready_o`` is high. It keeps
 accepting payload while the header is looked up, and lowers ``tready`` only
 when its two-cell staging buffer is full, when the lookup answers retry (see
-`Admission`_), or when the buffer has no room for an admitted fragment's
-cells. A fragment of an admitted event never waits for buffer space.
+`Admission`_), when the buffer has no room for an admitted fragment's cells,
+or to hold a trailer as described below. A fragment of an admitted event never
+waits for buffer space. ``frag_tready_o`` is driven from registers and never
+depends on ``tvalid``, ``tlast`` or ``tdata`` in the same cycle.
+
+A port takes the trailer of a fragment only after the event table has given
+the final answer to its header (accept or drop, not retry). The port counts
+the words it takes and reads the length field of word 2, so it knows the
+position of the trailer before the trailer arrives. The word at position
+3 + length is held, whether or not it carries ``tlast``:
+
+* ``tready`` can be low for this reason only in the cycles after the port has
+  taken word 2 + length (word 2 for an empty fragment) and before it takes
+  word 3 + length.
+* It is high again, unless another reason above holds, in the cycle after the
+  cycle in which the answer reaches the port. The answer takes the lookup time
+  of the event table, and longer when several ports send headers at once,
+  because the table takes one header per cycle.
+* A fragment that is not looked up (a framing error, a duplicate of the port's
+  previous ID, or a disabled port) is held only until the port has checked its
+  header, for at most 3 cycles.
+* A word with ``tlast`` before position 3 + length is not held.
+
+So a port sends fragments that are shorter than the answer time at a lower
+rate, and the last trailer of an event is taken only after every header of
+the event has been answered. The latency target in `Output order and
+destinations`_ counts from that trailer.
 
 Fragment checks
 ~~~~~~~~~~~~~~~
@@ -615,7 +640,10 @@ only its own events.
 
 Latency: with a completion-ordered class and an idle destination whose
 ``tready`` is high, the first beat of an event leaves no more than 24 cycles
-after the transfer of the last trailer word that completes it.
+after the transfer of the last trailer word that completes it. This includes
+an event whose fragments are empty and offered on all 16 ports in the same
+cycle. Their trailers are taken as their headers are answered (see `Word
+acceptance`_), and the last of them starts the count.
 
 BUSY
 ----

@@ -60,6 +60,17 @@ module evb_ingress
   localparam int unsigned InputW = WordW + 1;
   localparam int unsigned InputCountW = $clog2(InputDepth + 1);
 
+  // Port position and trailer hold
+  port_state_e port_state_q;
+  port_state_e port_state_d;
+  length_t port_left_q;
+  length_t port_left_d;
+  frag_word2_t port_word2;
+  logic port_take;
+  logic input_ready;
+  logic decided;
+  logic hold_q;
+
   // Input queue
   logic in_valid;
   logic in_pop;
@@ -136,6 +147,55 @@ module evb_ingress
   ingress_stat_t front_event_stat;
   logic stat_free;
 
+  // Follow the word position at the port
+  assign port_take  = s_tvalid_i && s_tready_o;
+  assign port_word2 = frag_word2_t'(s_tdata_i);
+  always_comb begin
+    port_state_d = port_state_q;
+    port_left_d  = port_left_q;
+    if (port_take) begin
+      if (s_tlast_i) begin
+        port_state_d = PortWord0;
+      end else begin
+        case (port_state_q)
+          PortWord0: port_state_d = PortWord1;
+          PortWord1: port_state_d = PortWord2;
+          PortWord2: begin
+            port_left_d  = port_word2.length;
+            port_state_d = (port_word2.length == '0) ? PortTrailer : PortPayload;
+          end
+          PortPayload: begin
+            port_left_d = port_left_q - 1'b1;
+            if (port_left_q == length_t'(1)) begin
+              port_state_d = PortTrailer;
+            end
+          end
+          default: port_state_d = PortOverrun;
+        endcase
+      end
+    end
+  end
+
+  // Hold the due trailer until the header is decided. Once the port has taken the word before
+  // the trailer, the parser holds the same fragment, so its record and the response tell.
+  assign decided = (front_q.state == FrontDiscard) || (front_q.state == FrontDrain) ||
+      ((front_q.state == FrontBody) && disposed) ||
+      (answered && (rsp_i.disp != DispRetry));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_state_q <= PortWord0;
+      port_left_q  <= '0;
+      hold_q       <= 1'b0;
+    end else begin
+      port_state_q <= port_state_d;
+      port_left_q  <= port_left_d;
+      hold_q       <= (port_state_d == PortTrailer) && !decided;
+    end
+  end
+
+  assign s_tready_o = input_ready && !hold_q;
+
   // Buffer the stream so tready comes from a register
   evb_fifo #(
       .Width(InputW),
@@ -143,8 +203,8 @@ module evb_ingress
   ) u_input (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(s_tvalid_i),
-      .push_ready_o(s_tready_o),
+      .push_valid_i(s_tvalid_i && !hold_q),
+      .push_ready_o(input_ready),
       .push_data_i ({s_tlast_i, s_tdata_i}),
       .pop_valid_o (in_valid),
       .pop_ready_i (in_pop),
@@ -572,10 +632,11 @@ module evb_ingress
   assign in_fragment_o = !in_empty || (front_q.state != FrontIdle) || back_valid_q ||
       close_valid_q || front_stat_valid_q;
 
-  // The configuration fields of other units and the queue status are not needed here.
+  // The configuration fields of other units, the queue status and most header fields at the port
+  // are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{cfg_i, rsp_i.port, in_count, in_full};
+  assign unused = ^{cfg_i, rsp_i.port, in_count, in_full, port_word2};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the handshakes
@@ -586,6 +647,9 @@ module evb_ingress
   `EVB_ASSERT(CloseWithDesc, close_valid_o == desc_done)
   `EVB_ASSERT(ResponseWhileWaiting, rsp_valid_i |-> front_q.lookup == LookupWait)
   `EVB_ASSERT(ResponseForThisPort, rsp_valid_i |-> rsp_i.port == ThisPort)
+  `EVB_ASSERT(NoTransferWhileHeld, hold_q |-> !s_tready_o)
+  `EVB_ASSERT(TrailerAfterDecision, in_pop && in_last && (front_q.state == FrontBody) &&
+                                    !front_q.overrun && !within_length |-> disposed)
 
   // Check the fragment invariants
   `EVB_ASSERT(NoCellBeforeAccept, cell_valid_o |-> back_valid_q || (disposed && front_q.accepted))

@@ -34,6 +34,16 @@ package evb_ingress_pkg;
     FrontEnded   = 3'd6
   } front_state_e;
 
+  // Position of the next word offered at the port
+  typedef enum logic [2:0] {
+    PortWord0   = 3'd0,
+    PortWord1   = 3'd1,
+    PortWord2   = 3'd2,
+    PortPayload = 3'd3,
+    PortTrailer = 3'd4,
+    PortOverrun = 3'd5
+  } port_state_e;
+
   // Header lookup of the fragment being parsed
   typedef enum logic [2:0] {
     LookupIdle  = 3'd0,

@@ -62,9 +62,12 @@ module tb_evb_ingress;
     frag_flags_t flags;
     handle_t handle;
     word_t payload[$];
+    bit looked_up;
+    longint decided_cycle;
 
     function new();
       plan = PlanAccept;
+      decided_cycle = -1;
       reason = DropNone;
       grant = -1;
       force_truncated = 1'b0;
@@ -240,6 +243,9 @@ module tb_evb_ingress;
   Fragment lookup_queue[$];
   Fragment accept_queue[$];
   logic [WordW:0] stream_queue[$];
+  Fragment stream_owner[$];
+  int stream_position[$];
+  Fragment answer_queue[$];
   bit model_prev_valid;
   event_id_t model_prev_id;
   handle_t next_handle;
@@ -259,16 +265,15 @@ module tb_evb_ingress;
   bit measure_latency;
 
   // Trailer in to close out with every sink ready and addresses back in 1 to 2 cycles. The
-  // maximum covers a last cell that waits for the two-write window.
+  // maximum covers a last cell that waits for the two-write window, and also holds for short
+  // fragments because their trailers wait for the answer. The minimum is for fragments with cells.
   localparam int TrailerToCloseMin = 4;
   localparam int TrailerToCloseMax = 7;
 
-  // Accepting response to close for a fragment with no cells whose trailer is already in
-  localparam int ResponseToCloseMax = 1;
-  longint last_trailer_cycle;
-  longint last_accept_cycle;
-  int response_close_max;
-  int response_close_count;
+  // Final answer to the trailer of an empty fragment offered back to back
+  localparam int AnswerToTrailerMax = 1;
+  int answer_trailer_max;
+  int answer_trailer_count;
   int latency_min;
   int latency_max;
 
@@ -343,6 +348,7 @@ module tb_evb_ingress;
       return;
     end
     lookup_queue.push_back(f);
+    f.looked_up = 1'b1;
     if (f.plan == PlanDrop || f.plan == PlanOrphan) begin
       f.outcome = OutLaneDrop;
       expected.dropped++;
@@ -401,6 +407,8 @@ module tb_evb_ingress;
       predict(f);
       for (int i = 0; i < f.words.size(); i++) begin
         stream_queue.push_back({(i == f.words.size() - 1), f.words[i]});
+        stream_owner.push_back(f);
+        stream_position.push_back(i);
       end
     end
   end
@@ -425,6 +433,7 @@ module tb_evb_ingress;
         end
       end
       if (s_tvalid && s_tready) begin
+        check_trailer_hold(stream_owner.pop_front(), stream_position.pop_front());
         void'(stream_queue.pop_front());
         if (s_tlast) begin
           trailer_times.push_back(cycle);
@@ -440,6 +449,26 @@ module tb_evb_ingress;
       end
     end
   end
+
+  // The word at position 3 + length waits for the final answer to the header
+  task automatic check_trailer_hold(Fragment f, int position);
+    int wait_cycles;
+    if (!f.looked_up || position != 3 + f.length) begin
+      return;
+    end
+    if (f.decided_cycle < 0 || f.decided_cycle >= cycle) begin
+      fail($sformatf("fragment %0d: word %0d taken at %0d before its header was answered",
+                     f.number, position, cycle));
+      return;
+    end
+    wait_cycles = int'(cycle - f.decided_cycle);
+    if (f.length == 0) begin
+      answer_trailer_count++;
+      if (wait_cycles > answer_trailer_max) begin
+        answer_trailer_max = wait_cycles;
+      end
+    end
+  endtask
 
   // ID lane model
   Fragment lane_fragment;
@@ -584,6 +613,7 @@ module tb_evb_ingress;
         rsp <= lane_response;
         lane_pending = 1'b0;
         if (lane_final) begin
+          answer_queue.push_back(lane_fragment);
           lane_fragment = null;
         end
       end
@@ -731,7 +761,9 @@ module tb_evb_ingress;
     if (measure_latency && trailer_times.size() != 0) begin
       int latency;
       latency = int'(cycle - trailer_times.pop_front());
-      latency_min = (latency < latency_min) ? latency : latency_min;
+      if (got.cells != '0) begin
+        latency_min = (latency < latency_min) ? latency : latency_min;
+      end
       latency_max = (latency > latency_max) ? latency : latency_max;
     end
     checked_fragments++;
@@ -742,19 +774,13 @@ module tb_evb_ingress;
     if (!rst_ni) begin
       desc_ready <= 1'b0;
     end else begin
-      // Time the close of an empty fragment from its response
-      if (measure_latency && close_valid && desc.cells == '0 &&
-          last_trailer_cycle < last_accept_cycle) begin
-        response_close_count++;
-        if (int'(cycle - last_accept_cycle) > response_close_max) begin
-          response_close_max = int'(cycle - last_accept_cycle);
+      // Note the cycle of each final answer
+      if (rsp_valid && rsp.disp != DispRetry) begin
+        if (answer_queue.size() == 0) begin
+          fail("final answer with no fragment in the lane");
+        end else begin
+          answer_queue.pop_front().decided_cycle = cycle;
         end
-      end
-      if (s_tvalid && s_tready && s_tlast) begin
-        last_trailer_cycle = cycle;
-      end
-      if (rsp_valid && rsp.disp == DispAccept) begin
-        last_accept_cycle = cycle;
       end
 
       if (desc_valid && desc_ready) begin
@@ -864,6 +890,9 @@ module tb_evb_ingress;
     @(posedge clk);
     outbox.delete();
     stream_queue.delete();
+    stream_owner.delete();
+    stream_position.delete();
+    answer_queue.delete();
     lookup_queue.delete();
     accept_queue.delete();
     cell_mem.delete();
@@ -916,10 +945,8 @@ module tb_evb_ingress;
     measure_latency = 1'b1;
     latency_min = 1 << 30;
     latency_max = 0;
-    last_trailer_cycle = 0;
-    last_accept_cycle = 0;
-    response_close_max = 0;
-    response_close_count = 0;
+    answer_trailer_max = 0;
+    answer_trailer_count = 0;
     for (int i = 0; i < 120; i++) begin
       send(Fragment::build(32'h1000 + i, $urandom_range(16, 600)));
     end
@@ -927,6 +954,33 @@ module tb_evb_ingress;
     send(Fragment::build(32'h2001, 16));
     send(Fragment::build(32'h2002, 4096));
     measure_duty("16 to 600 and 4096 words", 0.98);
+
+    for (int i = 0; i < 200; i++) begin
+      send(Fragment::build(32'h2100 + i, 16));
+    end
+    $display("%0d: lookup answered %0d cycles after the request", cycle, latency);
+    measure_duty("16 words", 0.98);
+
+    // Short fragments wait for the answer at their trailer, so no duty target applies
+    set_environment(100, 100, 100, 100, 100, 5, 5, 2);
+    answer_trailer_max = 0;
+    answer_trailer_count = 0;
+    for (int i = 0; i < 60; i++) begin
+      send(Fragment::build(32'h3000 + i, $urandom_range(0, 8)));
+    end
+    measure_duty("0 to 8 words, lookup in 5 cycles", 0.0);
+    $display("%0d: answer to trailer of %0d empty fragments at most %0d cycles", cycle,
+             answer_trailer_count, answer_trailer_max);
+    if (answer_trailer_count == 0 || answer_trailer_max > AnswerToTrailerMax) begin
+      fail($sformatf(
+           "answer to trailer of an empty fragment %0d cycles over %0d fragments, limit %0d",
+           answer_trailer_max,
+           answer_trailer_count,
+           AnswerToTrailerMax
+           ));
+    end
+
+    // Check trailer to close over all three runs
     $display("%0d: trailer to close %0d to %0d cycles, address delay 1 to 2", cycle, latency_min,
              latency_max);
     if (latency_min > TrailerToCloseMin || latency_max > TrailerToCloseMax) begin
@@ -936,29 +990,6 @@ module tb_evb_ingress;
            latency_max,
            TrailerToCloseMin,
            TrailerToCloseMax
-           ));
-    end
-
-    for (int i = 0; i < 200; i++) begin
-      send(Fragment::build(32'h2100 + i, 16));
-    end
-    $display("%0d: lookup answered %0d cycles after the request", cycle, latency);
-    measure_duty("16 words", 0.98);
-
-    // Short fragments are backpressured by the one outstanding lookup, so no target applies
-    set_environment(100, 100, 100, 100, 100, 5, 5, 2);
-    for (int i = 0; i < 60; i++) begin
-      send(Fragment::build(32'h3000 + i, $urandom_range(0, 8)));
-    end
-    measure_duty("0 to 8 words, lookup in 5 cycles", 0.0);
-    $display("%0d: response to close of %0d empty fragments at most %0d cycles", cycle,
-             response_close_count, response_close_max);
-    if (response_close_count == 0 || response_close_max > ResponseToCloseMax) begin
-      fail($sformatf(
-           "response to close of an empty fragment %0d cycles over %0d fragments, limit %0d",
-           response_close_max,
-           response_close_count,
-           ResponseToCloseMax
            ));
     end
     measure_latency = 1'b0;
