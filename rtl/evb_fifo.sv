@@ -36,6 +36,7 @@ module evb_fifo #(
   logic empty_d;
   logic empty_q;
   logic push_ready_q;
+  logic [Width-1:0] read_data;
   logic push;
   logic pop;
 
@@ -86,10 +87,24 @@ module evb_fifo #(
     end
   end
 
-  // Write the entry without reset, since only written entries are read
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      storage_q[write_pointer_q] <= push_data_i;
+  // Write the entry without reset, since only written entries are read. Each
+  // entry compares the pointer itself, so no index can fall past the store
+  // when the depth is not a power of two.
+  for (genvar entry = 0; entry < Depth; entry++) begin : gen_entry
+    always_ff @(posedge clk_i) begin
+      if (push && (write_pointer_q == PointerWidth'(entry))) begin
+        storage_q[entry] <= push_data_i;
+      end
+    end
+  end
+
+  // Select the head entry
+  always_comb begin
+    read_data = '0;
+    for (int entry = 0; entry < Depth; entry++) begin
+      if (read_pointer_q == PointerWidth'(entry)) begin
+        read_data = storage_q[entry];
+      end
     end
   end
 
@@ -99,7 +114,7 @@ module evb_fifo #(
   assign push_ready_o = push_ready_q && rst_ni;
   /* verilator lint_on SYNCASYNCNET */
   assign pop_valid_o  = !empty_q;
-  assign pop_data_o   = storage_q[read_pointer_q];
+  assign pop_data_o   = read_data;
   assign count_o      = count_q;
   assign full_o       = full_q;
   assign empty_o      = empty_q;
@@ -111,6 +126,11 @@ module evb_fifo #(
   // Check the count range only where the counter can exceed it
   if (Depth < (2 ** CountWidth) - 1) begin : gen_count_range
     `EVB_ASSERT(CountInRange, count_q <= FullCount)
+  end
+
+  // Check the pointer range only where a pointer could pass the store
+  if (Depth < (2 ** PointerWidth)) begin : gen_pointer_range
+    `EVB_ASSERT(PointersInStore, (write_pointer_q <= LastEntry) && (read_pointer_q <= LastEntry))
   end
 
   `EVB_ASSERT(FlagsMatchCount, (full_q == (count_q == FullCount)) && (empty_q == (count_q == '0)))

@@ -16,7 +16,9 @@ module evb_fifo_check #(
     input logic                  pop_valid_o,
     input logic                  pop_ready_i,
     input logic [     Width-1:0] pop_data_o,
-    input logic [CountWidth-1:0] count_o
+    input logic [CountWidth-1:0] count_o,
+    input logic [PointerWidth-1:0] write_pointer_i,
+    input logic [PointerWidth-1:0] read_pointer_i
 );
 
   localparam logic [PointerWidth-1:0] LastEntry = PointerWidth'(Depth - 1);
@@ -27,6 +29,7 @@ module evb_fifo_check #(
   logic [PointerWidth-1:0] model_head_q;
   logic [PointerWidth-1:0] model_tail_q;
   logic [CountWidth-1:0] model_count_q;
+  logic [Width-1:0] model_head_data;
   logic push;
   logic pop;
 
@@ -42,13 +45,27 @@ module evb_fifo_check #(
       model_count_q <= '0;
     end else begin
       if (push) begin
-        model_q[model_tail_q] <= push_data_i;
+        for (int entry = 0; entry < Depth; entry++) begin
+          if (model_tail_q == PointerWidth'(entry)) begin
+            model_q[entry] <= push_data_i;
+          end
+        end
         model_tail_q <= (model_tail_q == LastEntry) ? '0 : model_tail_q + 1'b1;
       end
       if (pop) begin
         model_head_q <= (model_head_q == LastEntry) ? '0 : model_head_q + 1'b1;
       end
       model_count_q <= model_count_q + CountWidth'(push) - CountWidth'(pop);
+    end
+  end
+
+  // Select the oldest entry without indexing past the queue
+  always_comb begin
+    model_head_data = '0;
+    for (int entry = 0; entry < Depth; entry++) begin
+      if (model_head_q == PointerWidth'(entry)) begin
+        model_head_data = model_q[entry];
+      end
     end
   end
 
@@ -76,6 +93,9 @@ module evb_fifo_check #(
   `EVB_PROVE(CountMatchesModel, count_o == model_count_q)
 
   // Check that entries leave once each and in order
-  `EVB_PROVE(PopInOrder, !pop_valid_o || (pop_data_o == model_q[model_head_q]))
+  `EVB_PROVE(PopInOrder, !pop_valid_o || (pop_data_o == model_head_data))
+
+  // Check that no pointer leaves the store
+  `EVB_PROVE(PointersInStore, (write_pointer_i <= LastEntry) && (read_pointer_i <= LastEntry))
 
 endmodule

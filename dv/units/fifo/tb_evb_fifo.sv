@@ -8,8 +8,8 @@ module tb_evb_fifo;
   logic rst_n;
   int push_percent;
   int pop_percent;
-  int errors[3];
-  int transfers[3];
+  int errors[4];
+  int transfers[4];
 
   tb_evb_fifo_lane #(
       .Depth(1)
@@ -45,6 +45,18 @@ module tb_evb_fifo;
       .transfers_o(transfers[2])
   );
 
+  tb_evb_fifo_lane #(
+      .Depth(6),
+      .Width(16)
+  ) lane_six (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .push_percent_i(push_percent),
+      .pop_percent_i(pop_percent),
+      .errors_o(errors[3]),
+      .transfers_o(transfers[3])
+  );
+
   tb_evb_clock_reset clock_reset (
       .clk_o (clk),
       .rst_no(rst_n)
@@ -70,14 +82,14 @@ module tb_evb_fifo;
     end
 
     // Report
-    if (transfers[0] == 0 || transfers[1] == 0 || transfers[2] == 0) begin
+    if (transfers[0] == 0 || transfers[1] == 0 || transfers[2] == 0 || transfers[3] == 0) begin
       $fatal(1, "a FIFO moved no data");
     end
-    if (errors[0] + errors[1] + errors[2] != 0) begin
-      $fatal(1, "TEST FAILED: %0d errors", errors[0] + errors[1] + errors[2]);
+    if (errors.sum() != 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", errors.sum());
     end
-    $display("TEST PASSED: %0d, %0d and %0d transfers at depths 1, 3 and 4", transfers[0],
-             transfers[1], transfers[2]);
+    $display("TEST PASSED: %0d, %0d, %0d and %0d transfers at depths 1, 3, 4 and 6",
+             transfers[0], transfers[1], transfers[2], transfers[3]);
     $finish;
   end
 
