@@ -739,7 +739,11 @@ Live registers
      - Bit 0 ``CFG_REJECT``, bit 1 ``ECC_UNCORRECTABLE``, bit 2
        ``DOUBLE_FREE``, bit 3 ``LEAK``, bit 4 ``ERR_RECORD`` (the error queue
        is not empty, a level that clears itself when the queue empties), bit 5
-       ``ERR_RECORD_LOST``, bit 6 ``ECC_CORRECTED``.
+       ``ERR_RECORD_LOST``, bit 6 ``ECC_CORRECTED``. A cause raised in the
+       cycle in which a write clears it (the access cycle, with ``psel_i``,
+       ``penable_i`` and ``pready_o`` high) stays set. ``CFG_REJECT`` is raised
+       only by a rejected write, so it never meets a clear. Writing 1 to
+       ``ERR_RECORD`` has no effect.
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -1088,7 +1092,7 @@ Requests that meet
    * - Statistics clear and increment in the same cycle
      - The clear wins.
    * - Interrupt cause raised in the same cycle as a write that clears it
-     - The cause stays set.
+     - The cause stays set (see ``IRQ_STATUS``).
    * - Error record arriving while the queue is full
      - The record is lost and counted.
 

@@ -120,6 +120,8 @@ module evb_csr
   logic stats_clear_q;
   logic [NumIrqCauses-1:0] irq_status_q;
   logic [NumIrqCauses-1:0] irq_status_d;
+  logic [NumIrqCauses-1:0] irq_set;
+  logic [NumIrqCauses-1:0] irq_clear;
   logic [NumIrqCauses-1:0] irq_enable_q;
   logic [NumIrqCauses-1:0] irq_status_view;
   logic err_pop;
@@ -289,23 +291,22 @@ module evb_csr
     end
   end
 
-  // Update the live registers and the interrupt causes
+  // Update the interrupt causes. A cause raised in the cycle of its clear
+  // stays set, so the set is applied after the clear.
   always_comb begin
-    logic [NumIrqCauses-1:0] set;
-    logic [NumIrqCauses-1:0] clear;
-    set = '0;
-    set[IrqCfgReject] = write_reject;
-    set[IrqEccUncorrectable] = (buffer_ecc_i.uncorrectable != '0) ||
+    irq_set = '0;
+    irq_set[IrqCfgReject] = write_reject;
+    irq_set[IrqEccUncorrectable] = (buffer_ecc_i.uncorrectable != '0) ||
         (link_ecc_i.uncorrectable != '0);
-    set[IrqDoubleFree] = (double_free_i != '0);
-    set[IrqLeak] = leak_i;
-    set[IrqErrRecordLost] = (err_lost != '0);
-    set[IrqEccCorrected] = (buffer_ecc_i.corrected != '0) || (link_ecc_i.corrected != '0);
-    clear = '0;
+    irq_set[IrqDoubleFree] = (double_free_i != '0);
+    irq_set[IrqLeak] = leak_i;
+    irq_set[IrqErrRecordLost] = (err_lost != '0);
+    irq_set[IrqEccCorrected] = (buffer_ecc_i.corrected != '0) || (link_ecc_i.corrected != '0);
+    irq_clear = '0;
     if (write_commit && (addr_q == RegIrqStatus)) begin
-      clear = merged[NumIrqCauses-1:0];
+      irq_clear = merged[NumIrqCauses-1:0];
     end
-    irq_status_d = ((irq_status_q & ~clear) | set) & StickyCauses;
+    irq_status_d = ((irq_status_q & ~irq_clear) | irq_set) & StickyCauses;
   end
 
   assign err_pop = write_commit && (addr_q == RegErrPop);
@@ -424,6 +425,8 @@ module evb_csr
   `EVB_ASSERT(ActiveChangesOnlyDrained, (cfg != $past(cfg)) |-> $past(drained_now))
   `EVB_ASSERT(LeakCheckOnlyDrained, leak_check_o |-> drained_q)
   `EVB_ASSERT(RejectNotCommitted, !(write_reject && write_commit))
+  `EVB_ASSERT(RaisedCauseKept, (irq_set & StickyCauses) != '0 |=> (irq_status_q & $past(
+                               irq_set & StickyCauses)) == $past(irq_set & StickyCauses))
   `EVB_ASSERT(ErrRecordLevel, irq_status_view[IrqErrRecord] == (err_count != '0))
   `EVB_ASSERT_INIT(ClassesFitMap, NumClasses == 4 && NumPorts <= 16)
 

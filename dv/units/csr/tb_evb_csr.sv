@@ -13,6 +13,7 @@ module tb_evb_csr;
   localparam int unsigned CamFieldBits = 4;
   localparam int unsigned MapPorts = 16;
   localparam int unsigned QueueDepth = 64;
+  localparam int DataCauses[4] = '{1, 2, 3, 6};
   localparam int unsigned NumStats = 4 * NumPorts + 8 * NumClasses + 8;
 
   logic clk;
@@ -879,6 +880,117 @@ module tb_evb_csr;
     read_counters("after interrupts");
   endtask
 
+  // Drive one cause for the cycle in which the write to IRQ_STATUS takes effect
+  task automatic raise_in_clear_cycle(int cause, logic [31:0] clear_bits);
+    bit meet;
+    fork
+      apb_write(12'h00C, clear_bits, 4'h1, 1'b0);
+      begin
+        // Drive after the stimulus process, which also writes at the falling edge
+        @(negedge clk);
+        @(negedge clk);
+        #2;
+        case (cause)
+          1: buffer_ecc.uncorrectable = 2'b10;
+          2: double_free = 3'd2;
+          3: begin
+            leak = 1'b1;
+            leak_cells = 5;
+          end
+          4, 5: begin
+            err_valid = 1;
+            err = '0;
+            err[0].kind = error_type_e'(1);
+          end
+          default: link_ecc.corrected = 2'b01;
+        endcase
+        #2;
+        meet = dut.write_commit && (dut.addr_q == 12'h00C);
+        @(negedge clk);
+        #2;
+        buffer_ecc = '0;
+        link_ecc = '0;
+        double_free = '0;
+        leak = 1'b0;
+        err_valid = '0;
+      end
+    join
+    checks++;
+    if (!meet) fail($sformatf("cause %0d was not raised in the cycle of its clear", cause));
+  endtask
+
+  // A cause raised in the cycle of the write that clears it stays set
+  task automatic test_interrupt_meets_clear();
+    $display("tb_evb_csr: interrupt causes raised as they are cleared");
+    apb_write(12'h00C, 32'h7F, 4'h1, 1'b0);
+    irq_model = '0;
+    read_expect(12'h00C, 0, "IRQ_STATUS before the meets");
+
+    // Data causes, once already pending and once not
+    foreach (DataCauses[i]) begin
+      for (int pending = 0; pending < 2; pending++) begin
+        int cause;
+        cause = DataCauses[i];
+        apb_write(12'h010, 32'(1 << cause), 4'h1, 1'b0);
+        irq_enable_model = 7'(1 << cause);
+        if (pending != 0) begin
+          raise_in_clear_cycle(cause, 32'h0);
+          read_expect(12'h00C, 32'(1 << cause), "IRQ_STATUS with the cause pending");
+        end
+        raise_in_clear_cycle(cause, 32'h7F);
+        irq_model = 7'(1 << cause);
+        read_expect(12'h00C, 32'(irq_model), $sformatf("IRQ_STATUS after cause %0d met its clear",
+                                                       cause));
+        #1;
+        if (!irq) fail($sformatf("irq_o low after cause %0d met its clear", cause));
+        apb_write(12'h00C, 32'(1 << cause), 4'h1, 1'b0);
+        irq_model = '0;
+        read_expect(12'h00C, 0, $sformatf("IRQ_STATUS after cause %0d was cleared alone", cause));
+      end
+    end
+    apb_write(12'h010, 32'h0, 4'h1, 1'b0);
+    irq_enable_model = '0;
+
+    // ERR_RECORD: a record queued in the cycle of a write of 1 keeps the level
+    raise_in_clear_cycle(4, 32'h10);
+    read_expect(12'h00C, 32'h10, "IRQ_STATUS after a record met the write of ERR_RECORD");
+    read_expect(12'h024, 1, "ERR_COUNT after a record met the write of ERR_RECORD");
+    apb_write(12'h028, 32'h0, 4'h0, 1'b0);
+    void'(queue_model.pop_front());
+    read_expect(12'h00C, 0, "IRQ_STATUS after the record was taken");
+
+    // ERR_RECORD_LOST: a record lost to a full queue in the cycle of the clear
+    record_percent = 100;
+    records_on = 1;
+    while (queue_model.size() < QueueDepth) @(posedge clk);
+    records_on = 0;
+    repeat (2) @(posedge clk);
+    apb_write(12'h00C, 32'h20, 4'h1, 1'b0);
+    irq_model[5] = 1'b0;
+    read_expect(12'h00C, 32'h10, "IRQ_STATUS with a full queue");
+    raise_in_clear_cycle(5, 32'h20);
+    read_expect(12'h00C, 32'h30, "IRQ_STATUS after a lost record met its clear");
+    apb_write(12'h00C, 32'h20, 4'h1, 1'b0);
+    irq_model[5] = 1'b0;
+    while (queue_model.size() > 0) begin
+      apb_write(12'h028, 32'h0, 4'h0, 1'b0);
+      void'(queue_model.pop_front());
+    end
+    read_expect(12'h00C, 0, "IRQ_STATUS after the queue emptied");
+    read_expect(12'h590, global_model[4], "ERR_RECORDS_LOST");
+
+    // CFG_REJECT is raised by a write, so the nearest clear is the next transfer
+    set_drained(0);
+    repeat (2) @(posedge clk);
+    apb_write(12'h100, 32'h1, 4'hF, 1'b1);
+    global_model[5]++;
+    apb_write(12'h00C, 32'h1, 4'h1, 1'b0);
+    read_expect(12'h00C, 0, "IRQ_STATUS after a reject and the clear that follows it");
+    set_drained(1);
+    repeat (3) @(posedge clk);
+    read_expect(12'h594, global_model[5], "CFG_REJECTS");
+  endtask
+
   // Leak check pulses once on each entry to drained
   task automatic test_leak_check();
     int count_before;
@@ -950,6 +1062,7 @@ module tb_evb_csr;
     if (test == "all" || test == "errq") begin
       test_error_queue();
       test_interrupts();
+      test_interrupt_meets_clear();
     end
     repeat (5) @(posedge clk);
 
