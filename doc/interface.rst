@@ -815,15 +815,15 @@ Shadowed registers
    * - 0x114
      - ``XOFF_CELLS``
      - 4,096
-     - Cells.
+     - Bits 15:0, cells.
    * - 0x118
      - ``XON_CELLS``
      - 8,192
-     - Cells.
+     - Bits 15:0, cells.
    * - 0x11C
      - ``HEADROOM_CELLS``
      - 4,096
-     - Cells.
+     - Bits 15:0, cells.
    * - 0x120
      - ``BUSY_MIN_TIME``
      - 64
@@ -831,15 +831,15 @@ Shadowed registers
    * - 0x124
      - ``HANDLES_XOFF``
      - 64
-     - Handles.
+     - Bits 9:0, handles.
    * - 0x128
      - ``HANDLES_XON``
      - 128
-     - Handles.
+     - Bits 9:0, handles.
    * - 0x12C
      - ``CAM_XOFF``
      - 7
-     - Entries.
+     - Bits 3:0, entries.
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
 
@@ -871,7 +871,7 @@ Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
    * - +0x10
      - ``RESERVED_CELLS``
      - 0
-     - Cells.
+     - Bits 15:0, cells.
    * - +0x14
      - ``QUANTUM_BYTES``
      - 16,384

@@ -66,7 +66,7 @@ module evb_csr
 
   localparam int unsigned PortStats = 4;
   localparam int unsigned ClassStats = 8;
-  localparam int unsigned GlobalStats = 8;
+  localparam int unsigned GlobalStats = 10;
   localparam int unsigned BusyTimeWords = 8;
   localparam int unsigned LiveWords = 16;
   localparam int unsigned GlobalWords = 16;
@@ -194,7 +194,8 @@ module evb_csr
         (paddr_i[4:2] <= ClassQuantum[4:2]);
     port_stat_hit = aligned && (region == RegionPortStat);
     class_stat_hit = aligned && (region == RegionClassStat) && !paddr_i[7];
-    global_stat_hit = aligned && (region == RegionClassStat) && (paddr_i[7:5] == 3'b100);
+    global_stat_hit = aligned && (region == RegionClassStat) && (paddr_i[7:6] == 2'b10) &&
+        (32'(paddr_i[5:2]) < GlobalStats);
     busy_time_hit = aligned && (region == RegionBusyTime) && (paddr_i[7:5] == 3'b000) &&
         (32'(paddr_i[4:2]) < NumBusyCauses);
 
@@ -232,7 +233,7 @@ module evb_csr
       end
     end
     for (int unsigned k = 0; k < GlobalStats; k++) begin
-      if (global_stat_hit && (paddr_i[4:2] == 3'(k))) begin
+      if (global_stat_hit && (paddr_i[5:2] == 4'(k))) begin
         read_value = read_value | global_stat[k];
       end
     end

@@ -7,7 +7,7 @@ module evb_csr_stats
 #(
     localparam int unsigned PortStats = 4,
     localparam int unsigned ClassStats = 8,
-    localparam int unsigned GlobalStats = 8,
+    localparam int unsigned GlobalStats = 10,
     localparam int unsigned LostW = $clog2(NumErrorSlots + 1)
 ) (
     input logic clk_i,
@@ -60,6 +60,8 @@ module evb_csr_stats
   localparam int unsigned GlobalRejects = 5;
   localparam int unsigned GlobalTruncated = 6;
   localparam int unsigned GlobalAccepts = 7;
+  localparam int unsigned GlobalOutOfOrderOpens = 8;
+  localparam int unsigned GlobalOutOfOrderFull = 9;
 
   localparam int unsigned StepW = CellCountW;
 
@@ -191,6 +193,8 @@ module evb_csr_stats
     global_step_d[GlobalRejects] = step_t'(reject_q);
     global_step_d[GlobalTruncated] = truncated;
     global_step_d[GlobalAccepts] = step_t'(table_q.accept_received);
+    global_step_d[GlobalOutOfOrderOpens] = step_t'(table_q.out_of_order_open);
+    global_step_d[GlobalOutOfOrderFull] = step_t'(table_q.out_of_order_full);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -13,6 +13,7 @@ module tb_evb_csr;
   localparam int unsigned CamFieldBits = 4;
   localparam int unsigned MapPorts = 16;
   localparam int unsigned QueueDepth = 64;
+  localparam int unsigned GlobalStats = 10;
   localparam int DataCauses[4] = '{1, 2, 3, 6};
   localparam int unsigned NumStats = 4 * NumPorts + 8 * NumClasses + 8;
 
@@ -66,7 +67,7 @@ module tb_evb_csr;
   logic [31:0] shadow_model[int];
   logic [31:0] port_model[NumPorts][4];
   logic [31:0] class_model[NumClasses][8];
-  logic [31:0] global_model[8];
+  logic [31:0] global_model[GlobalStats];
   logic [31:0] queue_model[$][4];
   logic [6:0] irq_model;
   logic [6:0] irq_enable_model;
@@ -352,6 +353,8 @@ module tb_evb_csr;
       if (err_valid[s] && queue_model.size() + s >= QueueDepth + lost_now + s) lost_now++;
     end
     global_model[7] += table_stat.accept_received;
+    global_model[8] += table_stat.out_of_order_open;
+    global_model[9] += table_stat.out_of_order_full;
   endtask
 
   // Queue records in slot order, losing those that find the queue full
@@ -538,7 +541,7 @@ module tb_evb_csr;
     for (int p = 0; p < MapPorts; p++) begin
       for (int k = 0; k < 4; k++) read_expect(12'h400 + 16 * p + 4 * k, 0, "port statistic");
     end
-    for (int a = 12'h500; a < 12'h5A0; a += 4) read_expect(12'(a), 0, "statistic");
+    for (int a = 12'h500; a < 12'h580 + 4 * GlobalStats; a += 4) read_expect(12'(a), 0, "statistic");
     check_active("reset");
     if (!drained) fail("drained_o low after reset with drained inputs");
     apb_read(12'h008, data, error);
@@ -649,7 +652,7 @@ module tb_evb_csr;
     if (addr >= 12'h100 && addr <= 12'h12C) return 1;
     if (addr >= 12'h200 && addr < 12'h280 && (addr & 12'h1F) <= 12'h14) return 1;
     if (addr >= 12'h400 && addr < 12'h400 + 16 * MapPorts) return 1;
-    if (addr >= 12'h500 && addr < 12'h5A0) return 1;
+    if (addr >= 12'h500 && addr < 12'h580 + 4 * GlobalStats) return 1;
     if (addr >= 12'h600 && addr < 12'h618) return 1;
     return 0;
   endfunction
@@ -766,7 +769,7 @@ module tb_evb_csr;
         read_expect(12'h500 + 32 * c + 4 * k, class_model[c][k], {when, " class statistic"});
       end
     end
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < GlobalStats; k++) begin
       read_expect(12'h580 + 4 * k, global_model[k], {when, " global statistic"});
     end
   endtask
