@@ -5,7 +5,8 @@
 module evb_egress
   import evb_pkg::*;
 #(
-    parameter int unsigned DestIndex = 0
+    parameter int unsigned DestIndex = 0,
+    parameter int unsigned HeaderDepth = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -120,9 +121,15 @@ module evb_egress
   logic accept;
   logic running_q;
 
-  // Event taken ahead of its header
-  logic next_valid_q;
-  event_rec_t next_q;
+  // Events taken ahead of their headers
+  logic queued_valid;
+  logic queued_empty;
+  logic queued_push_ready;
+  logic queued_push;
+  logic queued_pop;
+  event_rec_t queued_head;
+  logic [$clog2(HeaderDepth + 1)-1:0] queued_count_unused;
+  logic queued_full_unused;
   logic header_valid;
   event_rec_t header_rec;
   logic header_take;
@@ -187,23 +194,30 @@ module evb_egress
   end
 
   // Take the next event once the walk has every descriptor of the current one
-  assign event_ready_o = running_q && !next_valid_q && walk_ready;
+  assign event_ready_o = running_q && queued_push_ready && walk_ready;
 
-  // Frame a taken event at once, or hold it until the current trailer is loaded
-  assign header_valid = next_valid_q || accept;
-  assign header_rec = next_valid_q ? next_q : event_i;
+  // Frame a taken event at once, or queue it until the trailers ahead of it are loaded
+  assign header_valid = queued_valid || accept;
+  assign header_rec = queued_valid ? queued_head : event_i;
+  assign queued_push = accept && (queued_valid || !header_take);
+  assign queued_pop = header_take && queued_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_q       <= '0;
-    end else begin
-      next_valid_q <= header_valid && !header_take;
-      if (accept) begin
-        next_q <= event_i;
-      end
-    end
-  end
+  evb_fifo #(
+      .Width($bits(event_rec_t)),
+      .Depth(HeaderDepth)
+  ) u_header_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(queued_push),
+      .push_ready_o(queued_push_ready),
+      .push_data_i (event_i),
+      .pop_valid_o (queued_valid),
+      .pop_ready_i (queued_pop),
+      .pop_data_o  (queued_head),
+      .count_o     (queued_count_unused),
+      .full_o      (queued_full_unused),
+      .empty_o     (queued_empty)
+  );
 
   // Walk the descriptors and chains of the event
   evb_egress_walk u_walk (
@@ -467,7 +481,7 @@ module evb_egress
   // The framing needs no chain heads or cell count
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{frag_desc.head, frag_desc.cells};
+  assign unused = ^{frag_desc.head, frag_desc.cells, queued_count_unused, queued_full_unused};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_tdata_o = out_data_q;
@@ -476,7 +490,7 @@ module evb_egress
   assign m_tvalid_o = out_valid_q;
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
-  assign idle_o = (state_q == StHeader) && !next_valid_q && walk_idle && !out_valid_q;
+  assign idle_o = (state_q == StHeader) && queued_empty && walk_idle && !out_valid_q;
   assign stat_o = '{sent: done_valid_q, cls: done_q.cls, data_error: done_error_q};
 
   // Check the handshakes and the framing
@@ -485,8 +499,8 @@ module evb_egress
                         (m_tkeep_o) && $stable(m_tlast_o))
   `EVB_ASSERT(EventForThisDest, accept |-> event_i.dest == dest_t'(DestIndex))
   `EVB_ASSERT(WalkReadyAtStart, accept |-> walk_ready)
-  `EVB_ASSERT(OneEventAhead, next_valid_q |-> !event_ready_o)
-  `EVB_ASSERT(WalkAheadAtTrailer, trailer_load |-> walk_idle || next_valid_q || accept)
+  `EVB_ASSERT(QueuedEventFits, queued_push |-> queued_push_ready)
+  `EVB_ASSERT(WalkAheadAtTrailer, trailer_load |-> walk_idle || queued_valid || accept)
   `EVB_ASSERT(CrcClearAtHeader, header_take |-> (crc_q == crc32_init()) && !crc_fresh_q)
   `EVB_ASSERT(OneTrailerOut, trailer_load |-> !(out_valid_q && out_last_q))
   `EVB_ASSERT(KeepOnlyOnPayload, m_tvalid_o && (m_tkeep_o != '1) |-> !m_tlast_o)

@@ -5,9 +5,10 @@
 module evb_egress_walk
   import evb_pkg::*;
 #(
-    parameter int unsigned ReturnDepth = 6,
+    parameter int unsigned ReturnDepth = 8,
     parameter int unsigned TagDepth = 8,
-    parameter int unsigned DescDepth = 2
+    parameter int unsigned DescDepth = 4,
+    parameter int unsigned FragDepth = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -114,11 +115,16 @@ module evb_egress_walk
   logic [NumChains-1:0] chain_ready_q;
   logic [NumChains-1:0] chain_broken_q;
   chain_t issue_chain;
+  logic link_back;
+  cell_addr_t issue_addr;
+  logic issue_ready;
+  logic issue_broken;
   logic issue_zero;
   logic issue_read;
   logic issue_step;
   logic issue_chain_end;
   logic last_cell;
+  logic last_read;
   logic load_frag;
   logic reads_drained;
 
@@ -149,7 +155,7 @@ module evb_egress_walk
   logic cell_pop;
 
   // Fill levels the credits already cover
-  logic [1:0] frag_count_unused;
+  logic [$clog2(FragDepth + 1)-1:0] frag_count_unused;
   logic [$clog2(TagDepth + 1)-1:0] tag_count_unused;
   logic [1:0] request_count_unused;
   logic [$clog2(ReturnDepth + 1)-1:0] inflight_count_unused;
@@ -226,19 +232,29 @@ module evb_egress_walk
       .empty_o     (desc_empty)
   );
 
-  // Walk the four chains of the current fragment in cell order
+  // Walk the four chains of the current fragment in cell order. A link that returns for the chain
+  // whose turn it is issues at once, which keeps four chains ahead of the output at the buffer's
+  // return latency.
   assign issue_chain = chain_t'(cell_index_q);
-  assign issue_zero = frag_active_q && (dead_q || chain_broken_q[issue_chain]) && tag_push_ready;
+  assign link_back = rd_return_valid_i && !inflight_head.chain_end &&
+      (inflight_head.chain == issue_chain);
+  assign issue_addr = link_back ? rd_return_i.next : chain_addr_q[issue_chain];
+  assign issue_ready = link_back ? !rd_return_i.link_error : chain_ready_q[issue_chain];
+  assign issue_broken = link_back ? rd_return_i.link_error : chain_broken_q[issue_chain];
+  assign issue_zero = frag_active_q && (dead_q || issue_broken) && tag_push_ready;
   assign credit_ok = credits_q < CreditW'(ReturnDepth);
-  assign issue_read = frag_active_q && !dead_q && !chain_broken_q[issue_chain] &&
-      chain_ready_q[issue_chain] && credit_ok && tag_push_ready && request_push_ready;
+  assign issue_read = frag_active_q && !dead_q && !issue_broken && issue_ready && credit_ok &&
+      tag_push_ready && request_push_ready;
   assign issue_step = issue_zero || issue_read;
   assign last_cell = (cell_index_q + 1'b1) == cell_total_q;
+  assign last_read = issue_read && last_cell;
 
-  // A dead fragment may still have reads of other chains in flight whose links
-  // would land in the next fragment's chains, so its successor waits for them.
+  // A dead fragment may still have reads of other chains in flight whose links would land in the
+  // next fragment's chains, so its successor waits for them. After a clean last read the next
+  // fragment loads in the same cycle, since every read still in flight ends its chain.
   assign reads_drained = request_empty && inflight_empty;
-  assign load_frag = !frag_active_q && desc_valid && frag_push_ready && (!dead_q || reads_drained);
+  assign load_frag = (!frag_active_q || last_read) && desc_valid && frag_push_ready &&
+      (!dead_q || reads_drained);
   assign desc_pop = load_frag;
 
   // The last cell of each chain has no link to follow
@@ -246,7 +262,7 @@ module evb_egress_walk
       ChainCountW'(cell_total_q);
 
   assign request_in = '{
-          read: '{addr: chain_addr_q[issue_chain], chain_end: issue_chain_end, cls: frag_cls_q},
+          read: '{addr: issue_addr, chain_end: issue_chain_end, cls: frag_cls_q},
           chain: issue_chain
       };
 
@@ -284,15 +300,17 @@ module evb_egress_walk
         if (issue_zero) begin
           dead_q <= 1'b1;
         end
-        if (issue_read) begin
-          chain_ready_q[issue_chain] <= 1'b0;
-        end
 
         // Follow the link of a returned cell that is not its chain's last
         if (rd_return_valid_i && !inflight_head.chain_end) begin
           chain_addr_q[inflight_head.chain]   <= rd_return_i.next;
           chain_ready_q[inflight_head.chain]  <= !rd_return_i.link_error;
           chain_broken_q[inflight_head.chain] <= rd_return_i.link_error;
+        end
+
+        // Clear the chain just read, also when its link came back this cycle
+        if (issue_read) begin
+          chain_ready_q[issue_chain] <= 1'b0;
         end
       end
     end
@@ -301,7 +319,7 @@ module evb_egress_walk
   // Pass each loaded fragment to the framing in order
   evb_fifo #(
       .Width(FragEntryW),
-      .Depth(2)
+      .Depth(FragDepth)
   ) u_frag_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

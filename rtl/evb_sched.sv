@@ -45,7 +45,7 @@ module evb_sched
   localparam int unsigned NumGroups = NumHandles / GroupSize;
   localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned MemberW = $clog2(GroupSize);
-  localparam int unsigned MaxInflight = 2;
+  localparam int unsigned MaxInflight = 6;
   localparam int unsigned InflightW = $clog2(MaxInflight + 1);
 
   typedef logic [QueueW-1:0] queue_t;
@@ -479,8 +479,8 @@ module evb_sched
     end
   end
 
-  // A destination takes a second event while it sends one, so its egress can fetch ahead. The
-  // deficits are charged when each event is done, one event late but exact over time.
+  // A destination takes more events while it sends one, so its egress can fetch ahead across
+  // short events. The deficits are charged when each event is done, late but exact over time.
   always_comb begin
     for (int unsigned d = 0; d < NumDests; d++) begin
       dest_idle[d] = inflight_count_q[d] == '0;
@@ -567,14 +567,12 @@ module evb_sched
 
         // Keep the events in flight oldest first, as their dones arrive
         if (done_valid_i[d]) begin
-          inflight_q[d][0] <= inflight_q[d][1];
+          for (int unsigned k = 0; k + 1 < MaxInflight; k++) begin
+            inflight_q[d][k] <= inflight_q[d][k+1];
+          end
         end
         if (dest_take[d]) begin
-          if (inflight_count_q[d] == InflightW'(done_valid_i[d])) begin
-            inflight_q[d][0] <= dest_entry[d];
-          end else begin
-            inflight_q[d][1] <= dest_entry[d];
-          end
+          inflight_q[d][inflight_count_q[d]-InflightW'(done_valid_i[d])] <= dest_entry[d];
         end
         inflight_count_q[d] <= inflight_count_q[d] + InflightW'(dest_take[d]) -
             InflightW'(done_valid_i[d]);

@@ -9,7 +9,7 @@ module tb_evb_egress;
   );
 
   localparam int unsigned Dest = 1;
-  localparam int unsigned BufferLatency = 5;
+  localparam int unsigned BufferLatency = 6;
   localparam int unsigned DescLatency = 3;
   localparam int unsigned TimeoutCycles = 4_000_000;
 
@@ -73,6 +73,8 @@ module tb_evb_egress;
   int seed;
   int num_events;
   bit rate_mode;
+  bit gapless;
+  bit ideal_memory;
   bit ahead;
   int big_words;
   int reset_event;
@@ -123,6 +125,16 @@ module tb_evb_egress;
   int zero_cells;
   int dead_fragments;
   int error_events;
+
+  // Idle output cycles while an event is taken and the output is ready
+  int work_events;
+  bit startup;
+  int startup_beats;
+  int startup_idle;
+  int startup_idle_max;
+  int startups;
+  longint unsigned idle_with_work;
+  longint unsigned ready_with_work;
 
   evb_egress #(
       .DestIndex(Dest)
@@ -433,7 +445,7 @@ module tb_evb_egress;
             fail($sformatf("descriptor read of port %0d, expected %0d", desc_rd_port, port));
           end
         end
-        due.due = cycle + DescLatency + (rate_mode ? 0 : $urandom_range(max_extra_delay));
+        due.due = cycle + DescLatency + (ideal_memory ? 0 : $urandom_range(max_extra_delay));
         if (due.due <= last_desc_due) begin
           due.due = last_desc_due + 1;
         end
@@ -447,7 +459,7 @@ module tb_evb_egress;
         desc_return_valid <= 1'b1;
         desc_return <= pending_descs.pop_front().desc;
       end
-      desc_rd_ready <= rate_mode || chance(desc_ready_pct);
+      desc_rd_ready <= ideal_memory || chance(desc_ready_pct);
 
       // Cell reads, returned in order after the buffer latency
       if (rd_valid && rd_ready) begin
@@ -468,7 +480,7 @@ module tb_evb_egress;
                  ));
           end
         end
-        ret.due = cycle + BufferLatency + (rate_mode ? 0 : $urandom_range(max_extra_delay));
+        ret.due = cycle + BufferLatency + (ideal_memory ? 0 : $urandom_range(max_extra_delay));
         if (ret.due <= last_return_due) begin
           ret.due = last_return_due + 1;
         end
@@ -487,7 +499,7 @@ module tb_evb_egress;
         rd_return_valid <= 1'b1;
         rd_return <= pending_returns.pop_front().ret;
       end
-      rd_ready <= rate_mode || chance(rd_ready_pct);
+      rd_ready <= ideal_memory || chance(rd_ready_pct);
 
       // Expect the event header on the output in the cycle after an idle egress takes the event
       if (taken_last_cycle) begin
@@ -497,6 +509,39 @@ module tb_evb_egress;
       taken_last_cycle = event_valid && event_ready && idle;
       if (taken_last_cycle) idle_takes++;
       if (event_valid && event_ready) events_taken++;
+
+      // Count idle cycles while ready with an event taken, apart from the start of an event taken
+      // by an idle egress, which waits for its first descriptor and cells
+      if (m_tready && !m_tvalid && work_events > 0) begin
+        if (startup) begin
+          startup_idle++;
+        end else begin
+          idle_with_work++;
+          if (ideal_memory && idle_with_work <= 5) begin
+            fail("output idle while ready with an event taken");
+          end
+        end
+      end
+      if (m_tready && work_events > 0) ready_with_work++;
+      if (m_tvalid && m_tready) begin
+        if (startup) begin
+          startup_beats++;
+          if (startup_beats == 3 || m_tlast) begin
+            startup = 0;
+            if (startup_idle > startup_idle_max) startup_idle_max = startup_idle;
+          end
+        end
+        if (m_tlast) work_events--;
+      end
+      if (event_valid && event_ready) begin
+        if (work_events == 0) begin
+          startup = 1;
+          startup_beats = 0;
+          startup_idle = 0;
+          startups++;
+        end
+        work_events++;
+      end
 
       // Output beats
       if (m_tvalid && m_tready) begin
@@ -557,6 +602,8 @@ module tb_evb_egress;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("events=%d", num_events)) num_events = 100;
     rate_mode = $test$plusargs("rate");
+    gapless = $test$plusargs("gapless");
+    ideal_memory = rate_mode || gapless;
     ahead = $test$plusargs("ahead");
     if (!$value$plusargs("words=%d", big_words)) big_words = MaxPayloadWords;
     if (!$value$plusargs("tready=%d", tready_pct)) tready_pct = 70;
@@ -587,6 +634,14 @@ module tb_evb_egress;
     zero_cells = 0;
     dead_fragments = 0;
     error_events = 0;
+    work_events = 0;
+    startup = 0;
+    startup_beats = 0;
+    startup_idle = 0;
+    startup_idle_max = 0;
+    startups = 0;
+    idle_with_work = 0;
+    ready_with_work = 0;
     event_valid = 1'b0;
     event_rec = '0;
     desc_rd_ready = 1'b0;
@@ -612,7 +667,7 @@ module tb_evb_egress;
         event_rec = ev;
         reset_pending = 0;
       end else begin
-        gap = rate_mode ? 0 : $urandom_range(3);
+        gap = (rate_mode || gapless) ? 0 : $urandom_range(3);
         if (gap != 0 && offer_held) begin
           withdraw_offer();
         end
@@ -651,6 +706,8 @@ module tb_evb_egress;
         free_event_cells(1);
         events_done  = n + 1;
         events_taken = n + 1;
+        work_events  = 0;
+        startup      = 0;
         rd_return_valid   <= 1'b0;
         desc_return_valid <= 1'b0;
         repeat (3) @(posedge clk);
@@ -685,6 +742,12 @@ module tb_evb_egress;
     $display(
         "tb_evb_egress: %0d events, %0d beats, %0d with data errors, %0d fragments cut, %0d cells zero-filled",
         events_done, beats_seen, error_events, dead_fragments, zero_cells);
+    $display(
+        "tb_evb_egress: %0d idle output cycles of %0d ready with an event taken, %0d starts from idle with at most %0d idle cycles each",
+        idle_with_work, ready_with_work, startups, startup_idle_max);
+    if (ideal_memory && idle_with_work != 0) begin
+      fail($sformatf("%0d idle output cycles while ready with an event taken", idle_with_work));
+    end
     if (rate_mode) begin
       real rate;
       real rate_from_accept;
