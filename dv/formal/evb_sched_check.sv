@@ -50,7 +50,7 @@ module evb_sched_check
     input logic   [NumDests*NumClasses-1:0] head_ready
 );
 
-  localparam int unsigned MaxInflight = 2;
+  localparam int unsigned MaxInflight = 6;
   localparam int unsigned AgeMax = (IdleBound > MinCloseDelay ? IdleBound : MinCloseDelay) + 1;
   localparam int unsigned StallW = $clog2(StallBound + 1);
   localparam int unsigned AgeW = $clog2(AgeMax + 1);
@@ -237,12 +237,11 @@ module evb_sched_check
           flight_age_q[d] <= flight_age_q[d] + 1'b1;
         end
         if (event_valid_o[d] && event_ready_i[d]) begin
-          if (!valid[0]) begin
-            valid[0] = 1'b1;
-            entry[0] = event_o[d].handle;
-          end else begin
-            valid[1] = 1'b1;
-            entry[1] = event_o[d].handle;
+          for (int k = MaxInflight - 1; k >= 0; k--) begin
+            if (!valid[k] && (k == 0 || valid[k-1])) begin
+              valid[k] = 1'b1;
+              entry[k] = event_o[d].handle;
+            end
           end
         end
         flight_valid_q[d] <= valid;
