@@ -96,6 +96,7 @@ module tb_evb_egress;
   cell_addr_t event_cells[$];
   int event_cell_counts[$];
   handle_t recent_handles[$];
+  int empty_run;
 
   // Expected traffic
   read_rec_t expected_reads[$];
@@ -249,6 +250,13 @@ module tb_evb_egress;
     if (!big && chance(5)) begin
       ev.received = '0;
     end
+
+    // The output keeps four events ahead, so a gapless run allows two events without fragments in
+    // a row, each of only two beats
+    if (gapless && empty_run >= 2) begin
+      while (ev.received == '0) ev.received = port_mask_t'($urandom);
+    end
+    empty_run = (ev.received == '0) ? empty_run + 1 : 0;
     ev.expected = ev.received | port_mask_t'($urandom);
     ev.status = '0;
     ev.status.partial = (ev.expected != ev.received) && chance(50);
@@ -635,6 +643,7 @@ module tb_evb_egress;
     dead_fragments = 0;
     error_events = 0;
     work_events = 0;
+    empty_run = 0;
     startup = 0;
     startup_beats = 0;
     startup_idle = 0;
