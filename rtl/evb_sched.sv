@@ -4,7 +4,11 @@
 
 module evb_sched
   import evb_pkg::*;
-(
+#(
+    // Stages between an ID-ordered close and its queue flags, which make the earliest offer
+    // 16 cycles after the close
+    parameter int unsigned FlagDelay = 11
+) (
     input logic clk_i,
     input logic rst_ni,
     // The scheduler reads the mode, destinations and class order settings
@@ -50,6 +54,13 @@ module evb_sched
 
   typedef logic [QueueW-1:0] queue_t;
   typedef logic [InflightW-1:0] inflight_count_t;
+
+  // ID-ordered closes on their way to the queues
+  typedef struct packed {
+    logic [NumCommitSlots-1:0]    valid;
+    handle_t [NumCommitSlots-1:0] handle;
+    logic [NumCommitSlots-1:0]    discard;
+  } flag_stage_t;
 
   // Event handed to a destination and not yet reported done
   typedef struct packed {
@@ -131,6 +142,13 @@ module evb_sched
   logic [NumCommitSlots-1:0] flag_valid;
   handle_t [NumCommitSlots-1:0] flag_handle;
   logic [NumCommitSlots-1:0] flag_discard;
+  flag_stage_t [FlagDelay-1:0] flag_delay_q;
+  flag_stage_t flag_out;
+  logic flags_pending;
+  logic fill_valid;
+  logic freed_valid;
+  class_t freed_cls;
+  side_count_t [NumClasses-1:0] freed_q;
   handle_t [NumQueues-1:0] head;
   logic [NumQueues-1:0] head_ready;
   logic [NumQueues-1:0] head_skip;
@@ -287,7 +305,8 @@ module evb_sched
 
   // Link ID-ordered events at open and completion-ordered ones at close
   always_comb begin
-    append_valid[0]  = chosen_valid && cfg_i.cls[chosen_open.cls].id_ordered;
+    append_valid[0]  = chosen_valid && cfg_i.cls[chosen_open.cls].id_ordered &&
+        !chosen_open.out_of_order;
     append_queue[0]  = {chosen_dest, chosen_open.cls};
     append_handle[0] = chosen_open.handle;
     append_closed[0] = 1'b0;
@@ -300,6 +319,33 @@ module evb_sched
       flag_valid[s] = action_q[s].valid && action_q[s].id_ordered;
       flag_handle[s] = action_q[s].handle;
       flag_discard[s] = action_q[s].discard;
+    end
+  end
+
+  // Hold the ID-ordered closes back, so that an older event that opens out of order shortly after
+  // a close still reaches the set before the closed event can be offered
+  assign fill_valid = chosen_valid && cfg_i.cls[chosen_open.cls].id_ordered &&
+      chosen_open.out_of_order;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_delay_q <= '0;
+    end else begin
+      flag_delay_q[0] <= '{valid: flag_valid, handle: flag_handle, discard: flag_discard};
+      for (int unsigned k = 1; k < FlagDelay; k++) begin
+        flag_delay_q[k] <= flag_delay_q[k-1];
+      end
+    end
+  end
+
+  assign flag_out = flag_delay_q[FlagDelay-1];
+
+  always_comb begin
+    flags_pending = 1'b0;
+    for (int unsigned k = 0; k < FlagDelay; k++) begin
+      if (flag_delay_q[k].valid != '0) begin
+        flags_pending = 1'b1;
+      end
     end
   end
 
@@ -378,9 +424,14 @@ module evb_sched
       .append_queue_i (append_queue),
       .append_handle_i(append_handle),
       .append_closed_i(append_closed),
-      .close_valid_i  (flag_valid),
-      .close_handle_i (flag_handle),
-      .close_discard_i(flag_discard),
+      .append_id_i    (chosen_open.event_id),
+      .fill_valid_i   (fill_valid),
+      .fill_queue_i   ({chosen_dest, chosen_open.cls}),
+      .fill_handle_i  (chosen_open.handle),
+      .fill_id_i      (chosen_open.event_id),
+      .close_valid_i  (flag_out.valid),
+      .close_handle_i (flag_out.handle),
+      .close_discard_i(flag_out.discard),
       .pop_valid_i    (select_take),
       .pop_select_i   (select_grant),
       .pop_queue_i    (select_queue),
@@ -389,8 +440,21 @@ module evb_sched
       .skip_o         (head_skip),
       .occupied_o     (occupied),
       .count_o        (count),
-      .busy_o         (queues_busy)
+      .busy_o         (queues_busy),
+      .freed_valid_o  (freed_valid),
+      .freed_cls_o    (freed_cls)
   );
+
+  // Report each freed set entry to the ID lane by class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        freed_q[c] <= side_count_t'(freed_valid && (freed_cls == class_t'(c)));
+      end
+    end
+  end
 
   // Share each free destination among its ready classes
   for (genvar d = 0; d < NumDests; d++) begin : gen_drr
@@ -678,6 +742,7 @@ module evb_sched
     end else begin
       idle_q <= (occupied == '0) && (dest_idle == '1) && (release_pending_q == '0) &&
           !release_valid_q && !queues_busy && (close_valid == '0) && (action_valid == '0) &&
+          !flags_pending && (freed_q == '0) &&
           !chosen_valid && !open_valid_i && (closed_valid_i == '0);
     end
   end
@@ -692,7 +757,7 @@ module evb_sched
   end
 
   assign release_valid_o  = release_valid_q;
-  assign out_of_order_freed_o = '0;
+  assign out_of_order_freed_o = freed_q;
   assign release_handle_o = release_handle_q;
   assign idle_o           = idle_q;
 
@@ -720,6 +785,9 @@ module evb_sched
   `EVB_ASSERT(BypassToIdleDest, bypass |-> dest_idle[bypass_dest] && !dest_backlog[bypass_dest])
   `EVB_ASSERT(BypassAloneInFlight, bypass |-> !appends_pending)
   `EVB_ASSERT(OneBypassPerCycle, $onehot0(bypass_take))
+  `EVB_ASSERT(OutOfOrderOnlyIdOrdered,
+              chosen_valid && chosen_open.out_of_order |-> cfg_i.cls[chosen_open.cls].id_ordered)
+  `EVB_ASSERT_INIT(FlagDelayPositive, FlagDelay >= 1)
   `EVB_ASSERT_KNOWN(ControlKnown, {event_valid_o, release_valid_o, idle_o})
   `EVB_ASSERT_KNOWN(ReleaseKnown, release_valid_o ? release_handle_o : '0)
   `EVB_ASSERT_INIT(GroupsCoverHandles, NumGroups * GroupSize == NumHandles)

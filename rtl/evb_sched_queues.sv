@@ -8,7 +8,8 @@ module evb_sched_queues
     parameter int unsigned NumAppends = 3,
     localparam int unsigned NumQueues = NumDests * NumClasses,
     localparam int unsigned QueueW = $clog2(NumQueues),
-    localparam int unsigned AddedW = $clog2(NumAppends + 1)
+    localparam int unsigned AddedW = $clog2(NumAppends + 1),
+    localparam int unsigned SideW = (NumSideEntries > 1) ? $clog2(NumSideEntries) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +19,15 @@ module evb_sched_queues
     input logic    [NumAppends-1:0][QueueW-1:0] append_queue_i,
     input handle_t [NumAppends-1:0]             append_handle_i,
     input logic    [NumAppends-1:0]             append_closed_i,
+
+    // Event ID of the append in slot 0, the only slot of ID-ordered events
+    input event_id_t append_id_i,
+
+    // Out-of-order events entering the set
+    input logic                 fill_valid_i,
+    input logic    [QueueW-1:0] fill_queue_i,
+    input handle_t              fill_handle_i,
+    input event_id_t            fill_id_i,
 
     // Closes of ID-ordered events already linked
     input logic    [NumCommitSlots-1:0] close_valid_i,
@@ -35,10 +45,16 @@ module evb_sched_queues
     output logic          [NumQueues-1:0] skip_o,
     output logic          [NumQueues-1:0] occupied_o,
     output handle_count_t [NumQueues-1:0] count_o,
-    output logic                          busy_o
+    output logic                          busy_o,
+
+    // Set entry freed by a pop
+    output logic   freed_valid_o,
+    output class_t freed_cls_o
 );
 
   typedef logic [QueueW-1:0] queue_t;
+  typedef logic [SideW-1:0] side_index_t;
+  typedef logic [NumSideEntries-1:0] side_mask_t;
 
   // Per handle
   handle_t [NumHandles-1:0] next_q;
@@ -85,9 +101,61 @@ module evb_sched_queues
   logic load_closed;
   logic load_discard;
 
-  // Block a queue while its new head is fetched
-  assign pop_mask = pop_select_i & {NumQueues{pop_valid_i}};
-  assign pending  = step_mask_q | load_mask_q;
+  // ID of each linked head, read back after a new head loads
+  event_id_t [NumQueues-1:0] head_id_q;
+  logic [NumQueues-1:0] head_id_valid_q;
+  event_id_t id_rdata;
+  logic [RamReadLatency-1:0] id_read_valid_q;
+  queue_t [RamReadLatency-1:0] id_read_queue_q;
+  handle_t [RamReadLatency-1:0] id_read_handle_q;
+  logic id_return;
+  queue_t id_return_queue;
+  handle_t id_return_handle;
+  event_id_t [NumQueues-1:0] first_id;
+  logic [NumQueues-1:0] first_has_id;
+
+  // Out-of-order set
+  side_mask_t side_valid_q;
+  handle_t [NumSideEntries-1:0] side_handle_q;
+  event_id_t [NumSideEntries-1:0] side_id_q;
+  queue_t [NumSideEntries-1:0] side_queue_q;
+  side_mask_t side_closed_q;
+  side_mask_t side_discard_q;
+  side_mask_t [NumSideEntries-1:0] side_older_q;
+  side_mask_t [NumSideEntries-1:0] side_same_q;
+  handle_count_t [NumQueues-1:0] side_count_q;
+  side_mask_t side_oldest;
+  side_mask_t fill_newer;
+  side_mask_t fill_same;
+  side_index_t fill_index;
+  logic fill_room;
+  logic fill_closed;
+  logic fill_discard;
+  logic [NumQueues-1:0] side_any;
+  side_index_t [NumQueues-1:0] side_pick;
+  handle_t [NumQueues-1:0] side_handle;
+  event_id_t [NumQueues-1:0] side_id;
+  logic [NumQueues-1:0] side_closed;
+  logic [NumQueues-1:0] side_discard;
+
+  // Choice between the linked head and the oldest entry
+  logic [NumQueues-1:0] choice_q;
+  logic [NumQueues-1:0] choice_valid_q;
+  logic [NumQueues-1:0] changed;
+  logic [NumQueues-1:0] offer_side;
+  logic [NumQueues-1:0] offer_ok;
+  logic [NumQueues-1:0] offer_closed;
+  logic [NumQueues-1:0] offer_discard;
+  logic [NumQueues-1:0] pop_any;
+  logic side_pop;
+  side_index_t side_pop_index;
+
+  // Block a queue while its new head is fetched. A pop takes the side the queue offers.
+  assign pop_any = pop_select_i & {NumQueues{pop_valid_i}};
+  assign side_pop = pop_valid_i && offer_side[pop_queue_i];
+  assign side_pop_index = side_pick[pop_queue_i];
+  assign pop_mask = pop_any & ~offer_side;
+  assign pending = step_mask_q | load_mask_q;
 
   // Find the popped head and whether others stay behind it
   always_comb begin
@@ -137,10 +205,14 @@ module evb_sched_queues
     // Note the first append of each queue as its head candidate
     first_handle = '0;
     first_closed = '0;
+    first_id = '0;
+    first_has_id = '0;
     for (int unsigned s = NumAppends; s > 0; s--) begin
       if (append_valid_i[s-1]) begin
         first_handle[append_queue_i[s-1]] = append_handle_i[s-1];
         first_closed[append_queue_i[s-1]] = append_closed_i[s-1];
+        first_id[append_queue_i[s-1]] = (s == 1) ? append_id_i : '0;
+        first_has_id[append_queue_i[s-1]] = s == 1;
       end
     end
 
@@ -233,6 +305,10 @@ module evb_sched_queues
           discard_flag_q[append_handle_i[s]] <= 1'b0;
         end
       end
+      if (fill_valid_i) begin
+        closed_flag_q[fill_handle_i]  <= 1'b0;
+        discard_flag_q[fill_handle_i] <= 1'b0;
+      end
       for (int unsigned s = 0; s < NumCommitSlots; s++) begin
         if (close_valid_i[s]) begin
           closed_flag_q[close_handle_i[s]]  <= 1'b1;
@@ -256,17 +332,221 @@ module evb_sched_queues
     end
   end
 
-  always_comb begin
-    for (int unsigned q = 0; q < NumQueues; q++) begin
-      occupied_o[q] = occupied_q[q];
-      ready_o[q] = occupied_o[q] && !pending[q] && head_closed_q[q] && !head_discard_q[q];
-      skip_o[q] = occupied_o[q] && !pending[q] && head_closed_q[q] && head_discard_q[q];
+  // Keep the IDs of the ID-ordered events for the head compare
+  evb_ram_1r1w #(
+      .Depth(NumHandles),
+      .Width(EventIdW)
+  ) u_id_ram (
+      .clk_i  (clk_i),
+      .re_i   (load_valid_q),
+      .raddr_i(load_head_q),
+      .rdata_o(id_rdata),
+      .we_i   (append_valid_i[0]),
+      .waddr_i(append_handle_i[0]),
+      .wdata_i(append_id_i)
+  );
+
+  // Track the ID reads of new heads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_read_valid_q  <= '0;
+      id_read_queue_q  <= '0;
+      id_read_handle_q <= '0;
+    end else begin
+      id_read_valid_q[0]  <= load_valid_q;
+      id_read_queue_q[0]  <= load_queue_q;
+      id_read_handle_q[0] <= load_head_q;
+      for (int unsigned k = 1; k < RamReadLatency; k++) begin
+        id_read_valid_q[k]  <= id_read_valid_q[k-1];
+        id_read_queue_q[k]  <= id_read_queue_q[k-1];
+        id_read_handle_q[k] <= id_read_handle_q[k-1];
+      end
     end
   end
 
-  assign head_o  = head_q;
-  assign count_o = count_q;
-  assign busy_o  = step_valid_q || load_valid_q;
+  assign id_return = id_read_valid_q[RamReadLatency-1];
+  assign id_return_queue = id_read_queue_q[RamReadLatency-1];
+  assign id_return_handle = id_read_handle_q[RamReadLatency-1];
+
+  // Take the ID of a head that is still in place
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_id_q       <= '0;
+      head_id_valid_q <= '0;
+    end else begin
+      if (id_return && occupied_q[id_return_queue] && !pending[id_return_queue] &&
+          (head_q[id_return_queue] == id_return_handle)) begin
+        head_id_q[id_return_queue]       <= id_rdata;
+        head_id_valid_q[id_return_queue] <= 1'b1;
+      end
+      if (load_valid_q) begin
+        head_id_valid_q[load_queue_q] <= 1'b0;
+      end
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (take_first[q]) begin
+          head_id_q[q]       <= first_id[q];
+          head_id_valid_q[q] <= first_has_id[q];
+        end
+      end
+    end
+  end
+
+  // Find the oldest entry of each queue from the age matrix
+  always_comb begin
+    for (int unsigned i = 0; i < NumSideEntries; i++) begin
+      side_oldest[i] = side_valid_q[i];
+      for (int unsigned j = 0; j < NumSideEntries; j++) begin
+        if ((j != i) && side_valid_q[j] && side_same_q[i][j] && !side_older_q[i][j]) begin
+          side_oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    side_any = '0;
+    side_pick = '0;
+    side_handle = '0;
+    side_id = '0;
+    side_closed = '0;
+    side_discard = '0;
+    for (int unsigned i = 0; i < NumSideEntries; i++) begin
+      if (side_oldest[i]) begin
+        side_any[side_queue_q[i]] = 1'b1;
+        side_pick[side_queue_q[i]] = side_index_t'(i);
+        side_handle[side_queue_q[i]] = side_handle_q[i];
+        side_id[side_queue_q[i]] = side_id_q[i];
+        side_closed[side_queue_q[i]] = side_closed_q[i];
+        side_discard[side_queue_q[i]] = side_discard_q[i];
+      end
+    end
+  end
+
+  // Place a new entry in the lowest free slot and compare its ID with the held ones
+  always_comb begin
+    fill_index = '0;
+    for (int i = NumSideEntries - 1; i >= 0; i--) begin
+      if (!side_valid_q[i]) begin
+        fill_index = side_index_t'(i);
+      end
+    end
+    fill_room = side_valid_q != '1;
+    for (int unsigned j = 0; j < NumSideEntries; j++) begin
+      fill_newer[j] = id_newer(side_id_q[j], fill_id_i);
+      fill_same[j]  = side_valid_q[j] && (side_queue_q[j] == fill_queue_i);
+    end
+    fill_closed  = 1'b0;
+    fill_discard = 1'b0;
+    for (int unsigned s = 0; s < NumCommitSlots; s++) begin
+      if (close_valid_i[s] && (close_handle_i[s] == fill_handle_i)) begin
+        fill_closed  = 1'b1;
+        fill_discard = close_discard_i[s];
+      end
+    end
+  end
+
+  // Update the set: closes, the popped entry, then the new entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_valid_q   <= '0;
+      side_handle_q  <= '0;
+      side_id_q      <= '0;
+      side_queue_q   <= '0;
+      side_closed_q  <= '0;
+      side_discard_q <= '0;
+      side_older_q   <= '0;
+      side_same_q    <= '0;
+      side_count_q   <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumSideEntries; i++) begin
+        for (int unsigned s = 0; s < NumCommitSlots; s++) begin
+          if (close_valid_i[s] && side_valid_q[i] && (close_handle_i[s] == side_handle_q[i])) begin
+            side_closed_q[i]  <= 1'b1;
+            side_discard_q[i] <= close_discard_i[s];
+          end
+        end
+      end
+
+      if (side_pop) begin
+        side_valid_q[side_pop_index] <= 1'b0;
+      end
+
+      if (fill_valid_i) begin
+        side_valid_q[fill_index]   <= 1'b1;
+        side_handle_q[fill_index]  <= fill_handle_i;
+        side_id_q[fill_index]      <= fill_id_i;
+        side_queue_q[fill_index]   <= fill_queue_i;
+        side_closed_q[fill_index]  <= fill_closed;
+        side_discard_q[fill_index] <= fill_discard;
+        for (int unsigned j = 0; j < NumSideEntries; j++) begin
+          side_older_q[fill_index][j] <= fill_newer[j];
+          side_older_q[j][fill_index] <= !fill_newer[j];
+          side_same_q[fill_index][j]  <= fill_same[j] && (side_index_t'(j) != fill_index);
+          side_same_q[j][fill_index]  <= fill_same[j] && (side_index_t'(j) != fill_index);
+        end
+      end
+
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        side_count_q[q] <= side_count_q[q] +
+            handle_count_t'(fill_valid_i && (fill_queue_i == queue_t'(q))) -
+            handle_count_t'(side_pop && (pop_queue_i == queue_t'(q)));
+      end
+    end
+  end
+
+  // Register the compare of the linked head with the oldest entry. A change of either side in a
+  // cycle leaves the registered choice stale in the next, so it is marked invalid there.
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      changed[q] = pop_any[q] || take_first[q] || (load_valid_q && (load_queue_q == queue_t'(q))) ||
+          (fill_valid_i && (fill_queue_i == queue_t'(q))) ||
+          (id_return && (id_return_queue == queue_t'(q)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_q       <= '0;
+      choice_valid_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        choice_q[q]       <= id_newer(head_id_q[q], side_id[q]);
+        choice_valid_q[q] <= !changed[q] && head_id_valid_q[q] && side_any[q];
+      end
+    end
+  end
+
+  // Offer the older side, the linked head alone, or the oldest entry alone
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      offer_side[q] = side_any[q] && (!occupied_q[q] || choice_q[q]);
+      if (side_any[q] && occupied_q[q]) begin
+        offer_ok[q] = !pending[q] && choice_valid_q[q];
+      end else begin
+        offer_ok[q] = side_any[q] || (occupied_q[q] && !pending[q]);
+      end
+      offer_closed[q]  = offer_side[q] ? side_closed[q] : head_closed_q[q];
+      offer_discard[q] = offer_side[q] ? side_discard[q] : head_discard_q[q];
+      head_o[q] = offer_side[q] ? side_handle[q] : head_q[q];
+      occupied_o[q] = occupied_q[q] || side_any[q];
+      count_o[q] = count_q[q] + side_count_q[q];
+      ready_o[q] = offer_ok[q] && offer_closed[q] && !offer_discard[q];
+      skip_o[q] = offer_ok[q] && offer_closed[q] && offer_discard[q];
+    end
+  end
+
+  assign busy_o = step_valid_q || load_valid_q || (id_read_valid_q != '0);
+  assign freed_valid_o = side_pop;
+  assign freed_cls_o = class_t'(pop_queue_i);
+
+  // Entries of one queue, for the checks
+  function automatic side_mask_t queue_entries(queue_t queue);
+    side_mask_t mask;
+    for (int unsigned i = 0; i < NumSideEntries; i++) begin
+      mask[i] = side_valid_q[i] && (side_queue_q[i] == queue);
+    end
+    return mask;
+  endfunction
 
   // Check the queue operations
   `EVB_ASSERT(PopOnlyReadyHead, pop_valid_i |-> (ready_o[pop_queue_i] || skip_o[pop_queue_i]))
@@ -281,7 +561,29 @@ module evb_sched_queues
   for (genvar s = 0; s < NumCommitSlots; s++) begin : gen_close
     `EVB_ASSERT(CloseOnlyOpenHandles, close_valid_i[s] |-> !closed_flag_q[close_handle_i[s]])
   end
-  `EVB_ASSERT_KNOWN(OutputsKnown, {ready_o, skip_o, occupied_o, busy_o})
+  `EVB_ASSERT(SetNeverOverflows, fill_valid_i |-> fill_room)
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_side_queue
+    `EVB_ASSERT(OneOldestEntry, $onehot0(side_oldest & queue_entries(queue_t'(q))))
+    `EVB_ASSERT(OldestWhenHeld, (side_count_q[q] != '0) == side_any[q])
+    `EVB_ASSERT(CountsHeldEntries, side_count_q[q] == handle_count_t'($countones(queue_entries(queue_t'(q)))))
+    `EVB_ASSERT(ChoiceOfHeldSides, choice_valid_q[q] |-> side_any[q] && head_id_valid_q[q])
+  end
+  for (genvar i = 0; i < NumSideEntries; i++) begin : gen_side_entry
+    for (genvar j = 0; j < NumSideEntries; j++) begin : gen_pair
+      if (i != j) begin : gen_other
+        `EVB_ASSERT(AgeAntisymmetric,
+                    side_valid_q[i] && side_valid_q[j] && side_same_q[i][j] |->
+                        side_older_q[i][j] != side_older_q[j][i])
+        `EVB_ASSERT(AgeMatchesIds,
+                    side_valid_q[i] && side_valid_q[j] && side_same_q[i][j] |->
+                        side_older_q[i][j] == id_newer(side_id_q[j], side_id_q[i]))
+        `EVB_ASSERT(SameQueueMatches,
+                    side_valid_q[i] && side_valid_q[j] |->
+                        side_same_q[i][j] == (side_queue_q[i] == side_queue_q[j]))
+      end
+    end
+  end
+  `EVB_ASSERT_KNOWN(OutputsKnown, {ready_o, skip_o, occupied_o, busy_o, freed_valid_o})
   `EVB_ASSERT_INIT(QueuesFitIndex, NumQueues == (1 << QueueW))
 
 endmodule

@@ -7,10 +7,11 @@ bind evb_sched evb_sched_check #(
     .Part(0),
 `endif
 `ifdef EVB_SCHED_READY
-    .DestsTakeEvents(1'b1)
+    .DestsTakeEvents(1'b1),
 `else
-    .DestsTakeEvents(1'b0)
+    .DestsTakeEvents(1'b0),
 `endif
+    .OpenWindow(FlagDelay)
 ) u_sched_check (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -26,6 +27,7 @@ bind evb_sched evb_sched_check #(
     .done_i          (done_i),
     .release_valid_o (release_valid_o),
     .release_handle_o(release_handle_o),
+    .out_of_order_freed_o(out_of_order_freed_o),
     .chosen_valid    (chosen_valid),
     .chosen_open     (chosen_open),
     .chosen_dest     (chosen_dest),

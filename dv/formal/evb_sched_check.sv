@@ -19,7 +19,10 @@ module evb_sched_check
     // a destination that takes events (4) or the offers themselves (5)
     parameter int unsigned Part = 0,
     // Let every destination take each offer and finish it within DoneCycles
-    parameter bit DestsTakeEvents = 1'b0
+    parameter bit DestsTakeEvents = 1'b0,
+    // Cycles after the close of an event in which an older event of its class may still open out
+    // of order, which is the scheduler's delay of ID-ordered closes
+    parameter int unsigned OpenWindow = 11
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,6 +40,7 @@ module evb_sched_check
     input egress_done_t [      NumDests-1:0] done_i,
     input logic                              release_valid_o,
     input handle_t                           release_handle_o,
+    input side_count_t  [    NumClasses-1:0] out_of_order_freed_o,
 
     // Destination chosen for an open, two cycles after it
     input logic      chosen_valid,
@@ -55,6 +59,11 @@ module evb_sched_check
   localparam int unsigned StallW = $clog2(StallBound + 1);
   localparam int unsigned AgeW = $clog2(AgeMax + 1);
   localparam int unsigned DoneAgeW = $clog2(DoneCycles + 2);
+  localparam int unsigned CloseAgeW = $clog2(OpenWindow + 2);
+  localparam int unsigned SpanLimit = 32'h4000_0000;
+  localparam int unsigned HeldW = $clog2(NumSideEntries + 1);
+
+  typedef logic [CloseAgeW-1:0] close_age_t;
 
   typedef logic [AgeW-1:0] age_t;
   typedef logic [DoneAgeW-1:0] done_age_t;
@@ -74,6 +83,26 @@ module evb_sched_check
   logic [NumHandles-1:0] promised_q;
   age_t [NumHandles-1:0] open_age_q;
   age_t [NumHandles-1:0] wait_q;
+  logic [NumHandles-1:0] ooo_q;
+  close_age_t [NumHandles-1:0] close_age_q;
+
+  // Per class, the newest ID closed longer ago than the window, as the ID lane's watermark
+  // stands for every header it decides
+  logic [NumClasses-1:0] mark_valid_q;
+  event_id_t [NumClasses-1:0] mark_q;
+  logic [NumClasses-1:0] mark_valid_d;
+  event_id_t [NumClasses-1:0] mark_d;
+
+  // Per destination and class, the newest ID taken
+  logic [NumDests-1:0][NumClasses-1:0] last_valid_q;
+  event_id_t [NumDests-1:0][NumClasses-1:0] last_id_q;
+  logic [NumDests-1:0] monotonic_ok;
+
+  // Out-of-order places the ID lane has handed out
+  logic [HeldW-1:0] held_q;
+  logic [HeldW+1:0] freed_sum;
+  logic open_allowed;
+  logic ooo_ahead;
 
   // Events taken by each destination and not yet done, oldest first
   handle_t [NumDests-1:0][MaxInflight-1:0] flight_q;
@@ -165,6 +194,8 @@ module evb_sched_check
       promised_q     <= '0;
       open_age_q     <= '0;
       wait_q         <= '0;
+      ooo_q          <= '0;
+      close_age_q    <= '0;
       recent_close_q <= '0;
     end else begin
       for (int h = 0; h < NumHandles; h++) begin
@@ -173,6 +204,9 @@ module evb_sched_check
         end
         if (closed_q[h] && (wait_q[h] != age_t'(AgeMax))) begin
           wait_q[h] <= wait_q[h] + 1'b1;
+        end
+        if (closed_q[h] && (close_age_q[h] != close_age_t'(OpenWindow + 1))) begin
+          close_age_q[h] <= close_age_q[h] + 1'b1;
         end
         if (offer_now[h]) begin
           offered_q[h] <= 1'b1;
@@ -189,6 +223,7 @@ module evb_sched_check
           closed_q[closed_i[s].handle]   <= 1'b1;
           discard_q[closed_i[s].handle]  <= closed_i[s].discard;
           wait_q[closed_i[s].handle]     <= age_t'(1);
+          close_age_q[closed_i[s].handle] <= close_age_t'(1);
           promised_q[closed_i[s].handle] <= idle_close_now[closed_i[s].handle];
         end
       end
@@ -212,6 +247,8 @@ module evb_sched_check
         promised_q[open_i.handle] <= 1'b0;
         open_age_q[open_i.handle] <= '0;
         wait_q[open_i.handle]     <= '0;
+        ooo_q[open_i.handle]      <= open_i.out_of_order;
+        close_age_q[open_i.handle] <= '0;
       end
       recent_close_q <= {recent_close_q[0], closed_valid_i != '0};
     end
@@ -276,6 +313,58 @@ module evb_sched_check
     end
   end
 
+  // Check that the IDs taken from each queue only grow
+  always_comb begin
+    for (int d = 0; d < NumDests; d++) begin
+      monotonic_ok[d] = 1'b1;
+      if (event_valid_o[d] && event_ready_i[d] && cfg_i.cls[event_o[d].cls].id_ordered &&
+          last_valid_q[d][event_o[d].cls] &&
+          !id_newer(id_q[event_o[d].handle], last_id_q[d][event_o[d].cls])) begin
+        monotonic_ok[d] = 1'b0;
+      end
+    end
+  end
+
+  // Move the class marks past the events closed longer ago than the window
+  always_comb begin
+    mark_valid_d = mark_valid_q;
+    mark_d = mark_q;
+    for (int h = 0; h < NumHandles; h++) begin
+      if (live_q[h] && closed_q[h] && (close_age_q[h] == close_age_t'(OpenWindow)) &&
+          (!mark_valid_d[cls_q[h]] || id_newer(id_q[h], mark_d[cls_q[h]]))) begin
+        mark_valid_d[cls_q[h]] = 1'b1;
+        mark_d[cls_q[h]] = id_q[h];
+      end
+    end
+  end
+
+  always_comb begin
+    freed_sum = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      freed_sum = freed_sum + (HeldW + 2)'(out_of_order_freed_o[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= '0;
+      mark_q       <= '0;
+      last_valid_q <= '0;
+      last_id_q    <= '0;
+      held_q       <= '0;
+    end else begin
+      mark_valid_q <= mark_valid_d;
+      mark_q       <= mark_d;
+      for (int d = 0; d < NumDests; d++) begin
+        if (event_valid_o[d] && event_ready_i[d]) begin
+          last_valid_q[d][event_o[d].cls] <= 1'b1;
+          last_id_q[d][event_o[d].cls]    <= id_q[event_o[d].handle];
+        end
+      end
+      held_q <= held_q + HeldW'(open_valid_i && open_i.out_of_order) - HeldW'(freed_sum);
+    end
+  end
+
   // Mark a take that follows an earlier take of the same queue
   always_comb begin
     second_take = 1'b0;
@@ -321,12 +410,45 @@ module evb_sched_check
   end
 
   // State what the ID lane, the close commit and the egresses guarantee
+  // An ID-ordered open is newer than every event of its class held, unless it opens out of order.
+  // Then it has a place, is newer than the class mark and lies within 2^30 of the held IDs.
   always_comb begin
     open_in_order = 1'b1;
+    open_allowed  = 1'b1;
     if (open_valid_i && cfg_i.cls[open_i.cls].id_ordered) begin
       for (int h = 0; h < NumHandles; h++) begin
-        if (live_q[h] && (cls_q[h] == open_i.cls) && !id_newer(open_i.event_id, id_q[h])) begin
-          open_in_order = 1'b0;
+        if (live_q[h] && (cls_q[h] == open_i.cls)) begin
+          if (!open_i.out_of_order && !id_newer(open_i.event_id, id_q[h])) begin
+            open_in_order = 1'b0;
+          end
+          if (open_i.event_id == id_q[h] ||
+              ((open_i.event_id - id_q[h]) >= SpanLimit &&
+               (id_q[h] - open_i.event_id) >= SpanLimit)) begin
+            open_allowed = 1'b0;
+          end
+        end
+      end
+      if (open_i.out_of_order && ((held_q == HeldW'(NumSideEntries)) ||
+                                  (mark_valid_q[open_i.cls] &&
+                                   !id_newer(open_i.event_id, mark_q[open_i.cls])))) begin
+        open_allowed = 1'b0;
+      end
+    end
+    if (open_valid_i && open_i.out_of_order && !cfg_i.cls[open_i.cls].id_ordered) begin
+      open_allowed = 1'b0;
+    end
+  end
+
+  // Mark a take of an out-of-order event while a newer event of its queue, opened before it, waits
+  always_comb begin
+    ooo_ahead = 1'b0;
+    for (int d = 0; d < NumDests; d++) begin
+      if (event_valid_o[d] && event_ready_i[d] && ooo_q[event_o[d].handle]) begin
+        for (int h = 0; h < NumHandles; h++) begin
+          if (live_q[h] && routed_q[h] && !ooo_q[h] && !taken_q[h] &&
+              (dest_q[h] == dest_t'(d)) && (cls_q[h] == event_o[d].cls)) begin
+            ooo_ahead = 1'b1;
+          end
         end
       end
     end
@@ -374,6 +496,7 @@ module evb_sched_check
 
   `EVB_PROVE_ASSUME(OpenFreeHandle, !open_valid_i || !live_q[open_i.handle])
   `EVB_PROVE_ASSUME(OpenInIdOrder, open_in_order)
+  `EVB_PROVE_ASSUME(OpenOutOfOrderAllowed, open_allowed)
   `EVB_PROVE_ASSUME(CloseOpenHandleOnce, closes_legal)
   `EVB_PROVE_ASSUME(DoneOldestTaken, dones_legal == '1)
 
@@ -402,6 +525,7 @@ module evb_sched_check
   // Check the ID order of each destination
   if (Part == 0 || Part == 1) begin : gen_order
     `EVB_PROVE(IdOrderPerDest, order_ok == '1)
+    `EVB_PROVE(IdsTakenInOrder, monotonic_ok == '1)
   end
 
   // Check that every offer is of a closed event and is taken once
@@ -432,5 +556,6 @@ module evb_sched_check
                    (event_valid_o[0] && event_ready_i[0] && cfg_i.cls[event_o[0].cls].id_ordered))
   `EVB_PROVE_COVER(IdOrderedTakenTwice, second_take)
   `EVB_PROVE_COVER(IdleCloseMade, idle_close_now != '0)
+  `EVB_PROVE_COVER(OutOfOrderTakenAhead, ooo_ahead)
 
 endmodule

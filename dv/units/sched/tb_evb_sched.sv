@@ -44,6 +44,7 @@ module tb_evb_sched;
   egress_done_t [NumDests-1:0] done;
   logic release_valid;
   handle_t release_handle;
+  side_count_t [NumClasses-1:0] out_of_order_freed;
   logic idle;
 
   // Test settings
@@ -102,6 +103,7 @@ module tb_evb_sched;
       .done_i          (done),
       .release_valid_o (release_valid),
       .release_handle_o(release_handle),
+      .out_of_order_freed_o(out_of_order_freed),
       .idle_o          (idle)
   );
 
@@ -172,6 +174,7 @@ module tb_evb_sched;
     rec.bcid = bcid_t'($urandom);
     rec.hint = dest_t'($urandom);
     rec.hint_valid = chance(70);
+    rec.out_of_order = 1'b0;
     open_requests.push_back(rec);
     event_bytes[h] = bytes;
     return h;
@@ -634,7 +637,8 @@ module tb_evb_sched;
         cls: 0,
         bcid: 12'h5A5,
         hint: 1,
-        hint_valid: 1
+        hint_valid: 1,
+        out_of_order: 0
     };
     next_id++;
     event_bytes[rec.handle] = 256;
