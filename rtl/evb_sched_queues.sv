@@ -539,14 +539,18 @@ module evb_sched_queues
   assign freed_valid_o = side_pop;
   assign freed_cls_o = class_t'(pop_queue_i);
 
-  // Entries of one queue, for the checks
-  function automatic side_mask_t queue_entries(queue_t queue);
-    side_mask_t mask;
-    for (int unsigned i = 0; i < NumSideEntries; i++) begin
-      mask[i] = side_valid_q[i] && (side_queue_q[i] == queue);
+`ifndef SYNTHESIS
+  // Entries of each queue, for the checks
+  side_mask_t [NumQueues-1:0] queue_members;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < NumSideEntries; i++) begin
+        queue_members[q][i] = side_valid_q[i] && (side_queue_q[i] == queue_t'(q));
+      end
     end
-    return mask;
-  endfunction
+  end
+`endif
 
   // Check the queue operations
   `EVB_ASSERT(PopOnlyReadyHead, pop_valid_i |-> (ready_o[pop_queue_i] || skip_o[pop_queue_i]))
@@ -563,9 +567,10 @@ module evb_sched_queues
   end
   `EVB_ASSERT(SetNeverOverflows, fill_valid_i |-> fill_room)
   for (genvar q = 0; q < NumQueues; q++) begin : gen_side_queue
-    `EVB_ASSERT(OneOldestEntry, $onehot0(side_oldest & queue_entries(queue_t'(q))))
+    `EVB_ASSERT(OneOldestEntry, $onehot0(side_oldest & queue_members[q]))
     `EVB_ASSERT(OldestWhenHeld, (side_count_q[q] != '0) == side_any[q])
-    `EVB_ASSERT(CountsHeldEntries, side_count_q[q] == handle_count_t'($countones(queue_entries(queue_t'(q)))))
+    `EVB_ASSERT(CountsHeldEntries,
+                side_count_q[q] == handle_count_t'($countones(queue_members[q])))
     `EVB_ASSERT(ChoiceOfHeldSides, choice_valid_q[q] |-> side_any[q] && head_id_valid_q[q])
   end
   for (genvar i = 0; i < NumSideEntries; i++) begin : gen_side_entry

@@ -13,6 +13,9 @@ module tb_evb_sched;
   // Close in to the event taken by an idle, ready output, counted as check_dispatch does
   localparam int unsigned IdleCloseToTakeMax = 2;
 
+  // Earliest take of an ID-ordered event after its close, from the specification
+  localparam int unsigned IdOrderedCloseToTakeMin = 16;
+
   typedef struct {
     bit          live;
     int          serial;
@@ -28,6 +31,7 @@ module tb_evb_sched;
     bit          done;
     dest_t       dest;
     int unsigned bytes;
+    bit          ooo;
   } event_t;
 
   logic clk;
@@ -64,6 +68,9 @@ module tb_evb_sched;
   int close_serial;
   event_id_t next_id;
   int last_open_serial[NumDests][NumClasses];
+  bit last_sent_valid[NumDests][NumClasses];
+  event_id_t last_sent_id[NumDests][NumClasses];
+  handle_t sent_order[NumDests][NumClasses][$];
   int last_close_serial[NumDests][NumClasses];
   int unsigned event_bytes[NumHandles];
   longint cycle;
@@ -78,6 +85,20 @@ module tb_evb_sched;
   int policy_checked[3];
   longint unsigned class_bytes[NumClasses];
   bit egress_hold[NumDests];
+
+  // Out-of-order places as the ID lane counts them, and the spare IDs left by the ID generator
+  int ooo_pct;
+  int ooo_held;
+  int ooo_held_max;
+  int ooo_refused;
+  int ooo_opened[NumClasses];
+  int ooo_closed[NumClasses];
+  int ooo_freed[NumClasses];
+  event_id_t spare_ids[$];
+  bit newest_valid[NumClasses];
+  event_id_t newest_opened[NumClasses];
+  bit close_mark_valid[NumClasses];
+  event_id_t close_mark[NumClasses];
 
   // Egress models, each holding one event being sent and, ahead, one more taken early
   bit egress_busy[NumDests];
@@ -169,7 +190,16 @@ module tb_evb_sched;
     h = free_handles.pop_front();
     rec.handle = h;
     rec.event_id = next_id;
-    next_id += $urandom_range(3, 1);
+    begin
+      int unsigned step;
+      step = $urandom_range(3, 1);
+      for (int unsigned k = 1; k < step; k++) begin
+        spare_ids.push_back(next_id + event_id_t'(k));
+        if (spare_ids.size() > 64) void'(spare_ids.pop_front());
+      end
+      next_id += step;
+    end
+    note_open(cls, rec.event_id);
     rec.cls = cls;
     rec.bcid = bcid_t'($urandom);
     rec.hint = dest_t'($urandom);
@@ -180,9 +210,72 @@ module tb_evb_sched;
     return h;
   endfunction
 
+  // Note the newest ID opened in each class
+  function automatic void note_open(class_t cls, event_id_t id);
+    if (!newest_valid[cls] || id_newer(id, newest_opened[cls])) begin
+      newest_valid[cls]  = 1;
+      newest_opened[cls] = id;
+    end
+  endfunction
+
+  // Queue an open with a chosen ID, out of order if it is older than the newest of its class
+  function automatic handle_t request_open_id(class_t cls, event_id_t id, int unsigned bytes);
+    open_rec_t rec;
+    handle_t   h;
+    h = free_handles.pop_front();
+    rec.handle = h;
+    rec.event_id = id;
+    rec.cls = cls;
+    rec.bcid = bcid_t'($urandom);
+    rec.hint = dest_t'($urandom);
+    rec.hint_valid = chance(70);
+    rec.out_of_order = cfg.cls[cls].id_ordered && newest_valid[cls] &&
+        id_newer(newest_opened[cls], id);
+    if (rec.out_of_order) begin
+      if (ooo_held >= int'(NumSideEntries)) fail("out-of-order open with no place left");
+      ooo_held++;
+      if (ooo_held > ooo_held_max) ooo_held_max = ooo_held;
+      ooo_opened[cls]++;
+    end
+    note_open(cls, id);
+    open_requests.push_back(rec);
+    event_bytes[h] = bytes;
+    return h;
+  endfunction
+
+  // An out-of-order open of this ID is legal while it has a place and no newer event of its class
+  // has been closed, since a close moves the watermark past it
+  function automatic bit ooo_allowed(class_t cls, event_id_t id);
+    return cfg.cls[cls].id_ordered && (ooo_held < int'(NumSideEntries)) && newest_valid[cls] &&
+        id_newer(newest_opened[cls], id) &&
+        (!close_mark_valid[cls] || id_newer(id, close_mark[cls]));
+  endfunction
+
+  // Open a spare ID out of order if one is legal
+  function automatic bit try_open_ooo(class_t cls, output handle_t h);
+    foreach (spare_ids[i]) begin
+      if (ooo_allowed(cls, spare_ids[i])) begin
+        h = request_open_id(cls, spare_ids[i], $urandom_range(8000, 32));
+        spare_ids.delete(i);
+        return 1;
+      end
+    end
+    if (cfg.cls[cls].id_ordered && ooo_held >= int'(NumSideEntries)) ooo_refused++;
+    return 0;
+  endfunction
+
   // Queue the close of an open event
   function automatic void request_close(handle_t h, bit discard);
     close_rec_t rec;
+    class_t cls;
+    cls = events[h].live ? events[h].open.cls : class_t'(0);
+    foreach (open_requests[i]) begin
+      if (open_requests[i].handle == h) cls = open_requests[i].cls;
+    end
+    if (!close_mark_valid[cls] || id_newer(id_of(h), close_mark[cls])) begin
+      close_mark_valid[cls] = 1;
+      close_mark[cls] = id_of(h);
+    end
     rec.handle = h;
     rec.reason = discard ? CloseTimedOut : CloseCompleted;
     rec.discard = discard;
@@ -191,6 +284,14 @@ module tb_evb_sched;
     rec.status = event_status_t'($urandom);
     events[h].close_queued = 1;
     close_requests.push_back(rec);
+  endfunction
+
+  // ID of an event opened or about to be
+  function automatic event_id_t id_of(handle_t h);
+    foreach (open_requests[i]) begin
+      if (open_requests[i].handle == h) return open_requests[i].event_id;
+    end
+    return events[h].open.event_id;
   endfunction
 
   // Drive the queued opens and closes, one open and two closes per cycle
@@ -219,6 +320,7 @@ module tb_evb_sched;
         events[rec.handle].sent = 0;
         events[rec.handle].done = 0;
         events[rec.handle].bytes = event_bytes[rec.handle];
+        events[rec.handle].ooo = rec.out_of_order;
         opened++;
       end
 
@@ -235,6 +337,7 @@ module tb_evb_sched;
           events[rec.handle].close_cycle = cycle + 1;
           events[rec.handle].rec = rec;
           if (rec.discard) discarded++;
+          if (events[rec.handle].ooo) ooo_closed[events[rec.handle].open.cls]++;
         end
       end
     end
@@ -274,9 +377,26 @@ module tb_evb_sched;
     end
     policy_checked[cfg.cls[c].policy]++;
     if (cfg.cls[c].id_ordered) begin
-      if (e.serial <= last_open_serial[d][c]) begin
-        fail($sformatf("ID order broken on destination %0d class %0d", d, c));
+      // Ascending IDs, with no older event of the queue still waiting unless it was discarded
+      if (last_sent_valid[d][c] && !id_newer(rec.event_id, last_sent_id[d][c])) begin
+        fail($sformatf("ID order broken on destination %0d class %0d: %08h after %08h", d, c,
+                       rec.event_id, last_sent_id[d][c]));
       end
+      for (int h = 0; h < NumHandles; h++) begin
+        if (handle_t'(h) != rec.handle && events[h].live && !events[h].sent &&
+            events[h].open.cls == rec.cls && events[h].want_dest == d &&
+            !(events[h].closed && events[h].rec.discard) &&
+            id_newer(rec.event_id, events[h].open.event_id)) begin
+          fail($sformatf("event %08h sent on destination %0d ahead of older event %08h",
+                         rec.event_id, d, events[h].open.event_id));
+        end
+      end
+      if (cycle - e.close_cycle < IdOrderedCloseToTakeMin) begin
+        fail($sformatf("ID-ordered event %08h taken %0d cycles after its close", rec.event_id,
+                       cycle - e.close_cycle));
+      end
+      last_sent_valid[d][c] = 1;
+      last_sent_id[d][c] = rec.event_id;
       last_open_serial[d][c] = e.serial;
     end else begin
       if (e.close_serial <= last_close_serial[d][c]) begin
@@ -290,6 +410,7 @@ module tb_evb_sched;
     end
     events[rec.handle].sent = 1;
     events[rec.handle].dest = dest_t'(d);
+    sent_order[d][c].push_back(rec.handle);
     sent_count++;
   endfunction
 
@@ -339,6 +460,16 @@ module tb_evb_sched;
         );
       end
 
+      // Return the freed out-of-order places, never more than were closed
+      for (int c = 0; c < NumClasses; c++) begin
+        ooo_freed[c] += int'(out_of_order_freed[c]);
+        ooo_held -= int'(out_of_order_freed[c]);
+        if (ooo_freed[c] > ooo_closed[c]) begin
+          fail($sformatf("class %0d: %0d out-of-order places freed, only %0d closed", c,
+                         ooo_freed[c], ooo_closed[c]));
+        end
+      end
+
       if (release_valid) begin
         event_t e;
         e = events[release_handle];
@@ -377,6 +508,13 @@ module tb_evb_sched;
       fail($sformatf("%s: %0d opened, %0d released", what, opened, released));
     end
     if (!idle) fail($sformatf("%s: scheduler not idle after draining", what));
+    for (int c = 0; c < NumClasses; c++) begin
+      if (ooo_freed[c] != ooo_opened[c]) begin
+        fail($sformatf("%s: class %0d opened %0d out of order, %0d places freed", what, c,
+                       ooo_opened[c], ooo_freed[c]));
+      end
+    end
+    if (ooo_held != 0) fail($sformatf("%s: %0d out-of-order places still held", what, ooo_held));
     $display("tb_evb_sched: %s drained at cycle %0d: %0d opened, %0d sent, %0d discarded", what,
              cycle, opened, sent_count, discarded);
   endtask
@@ -389,7 +527,13 @@ module tb_evb_sched;
     while (issued < count || open_list.size() != 0) begin
       @(posedge clk);
       if (issued < count && free_handles.size() > 4 && open_requests.size() < 4 && chance(40)) begin
-        open_list.push_back(request_open(class_t'($urandom), $urandom_range(8000, 32)));
+        class_t cls;
+        handle_t h;
+        cls = class_t'($urandom);
+        if (!(chance(ooo_pct) && try_open_ooo(cls, h))) begin
+          h = request_open(cls, $urandom_range(8000, 32));
+        end
+        open_list.push_back(h);
         issued++;
         if (issued % 500 == 0) begin
           $display("tb_evb_sched: %0d of %0d events opened, %0d sent, %0d released", issued, count,
@@ -457,6 +601,209 @@ module tb_evb_sched;
     drain("discarded middle event");
     if (!events[c].done || !events[d].done) fail("C or D not sent after A");
     if (last_open_serial[dest][1] != events[d].serial) fail("D was not the last sent");
+  endtask
+
+  // Forget the out-of-order state, as a reset does
+  function automatic void clear_ooo_model();
+    ooo_held = 0;
+    spare_ids = {};
+    for (int c = 0; c < NumClasses; c++) begin
+      ooo_opened[c] = 0;
+      ooo_closed[c] = 0;
+      ooo_freed[c] = 0;
+      newest_valid[c] = 0;
+      close_mark_valid[c] = 0;
+    end
+    for (int d = 0; d < NumDests; d++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        last_sent_valid[d][c] = 0;
+        sent_order[d][c] = {};
+      end
+    end
+  endfunction
+
+  // Wait until the queued opens have reached the scheduler
+  task automatic wait_opens();
+    while (open_requests.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Compare the events sent from one queue with the model's order: ascending IDs in serial
+  // arithmetic, discarded events left out
+  task automatic expect_order(int d, int c, handle_t handles[$], string what);
+    handle_t expected[$];
+    handle_t got[$];
+    expected = {};
+    foreach (handles[i]) begin
+      if (!events[handles[i]].rec.discard) expected.push_back(handles[i]);
+    end
+    for (int i = 0; i < expected.size(); i++) begin
+      for (int j = i + 1; j < expected.size(); j++) begin
+        if (id_newer(events[expected[i]].open.event_id, events[expected[j]].open.event_id)) begin
+          handle_t t;
+          t = expected[i];
+          expected[i] = expected[j];
+          expected[j] = t;
+        end
+      end
+    end
+    got = sent_order[d][c];
+    if (got.size() != expected.size()) begin
+      fail($sformatf("%s: %0d events sent, expected %0d", what, got.size(), expected.size()));
+    end
+    for (int i = 0; i < got.size() && i < expected.size(); i++) begin
+      $display("tb_evb_sched: %s: sent %0d is %08h%s, expected %08h", what, i,
+               events[got[i]].open.event_id, events[got[i]].ooo ? " (out of order)" : "",
+               events[expected[i]].open.event_id);
+      if (got[i] != expected[i]) begin
+        fail($sformatf("%s: event %0d sent is %08h, expected %08h", what, i,
+                       events[got[i]].open.event_id, events[expected[i]].open.event_id));
+      end
+    end
+    sent_order[d][c] = {};
+  endtask
+
+  // One ID-ordered queue: three linked events, then three older events that open out of order,
+  // closed in an order that makes each of them hold the queue back for a while
+  task automatic out_of_order_ahead(event_id_t base, string what);
+    handle_t h[$];
+    int order[6] = '{2, 5, 1, 3, 0, 4};
+    clear_ooo_model();
+    cfg.mode = ModeData;
+    cfg.dest_enable = 4'b0001;
+    set_class(1, 1, PolicyModulo, 8192);
+    h.push_back(request_open_id(1, base + 10, 512));
+    h.push_back(request_open_id(1, base + 20, 512));
+    h.push_back(request_open_id(1, base + 30, 512));
+    h.push_back(request_open_id(1, base + 15, 512));
+    h.push_back(request_open_id(1, base + 5, 512));
+    h.push_back(request_open_id(1, base + 25, 512));
+    wait_opens();
+    for (int i = 3; i < 6; i++) begin
+      if (!events[h[i]].ooo) fail($sformatf("%s: open %0d not out of order", what, i));
+    end
+    foreach (order[i]) begin
+      request_close(h[order[i]], 0);
+      repeat ($urandom_range(40, 1)) @(posedge clk);
+    end
+    drain(what);
+    expect_order(0, 1, h, what);
+  endtask
+
+  // Out-of-order events that time out: one discarded, skipped in its place, and one forwarded,
+  // sent in its place and holding the newer events back until it closes
+  task automatic out_of_order_timeout();
+    handle_t a;
+    handle_t b;
+    handle_t c;
+    handle_t x;
+    handle_t y;
+    handle_t h[$];
+    cfg.mode = ModeData;
+    cfg.dest_enable = 4'b0001;
+    set_class(1, 1, PolicyModulo, 8192);
+    a = request_open_id(1, 32'h100, 512);
+    b = request_open_id(1, 32'h120, 512);
+    c = request_open_id(1, 32'h130, 512);
+    x = request_open_id(1, 32'h118, 512);
+    y = request_open_id(1, 32'h110, 512);
+    h = '{a, b, c, x, y};
+    wait_opens();
+
+    // Discard X while A, B and C close; Y stays open
+    request_close(x, 1);
+    request_close(a, 0);
+    request_close(b, 0);
+    request_close(c, 0);
+    repeat (200) @(posedge clk);
+    if (!events[a].sent) fail("A not sent while Y was open");
+    if (events[b].sent || events[c].sent) fail("B or C sent while the older Y was open");
+    if (events[x].sent) fail("discarded X was sent");
+    if (!events[x].live) begin
+      fail("discarded X released before its place, behind the open Y");
+    end
+    $display("tb_evb_sched: timeout case: A sent, B and C held by open Y, X kept until skipped");
+
+    // Forward Y as a partial event
+    request_close(y, 0);
+    drain("out-of-order timeout");
+    expect_order(0, 1, h, "out-of-order timeout");
+  endtask
+
+  // A full set: out-of-order events of two classes on two destinations, held behind the oldest
+  // event of each queue, which stays open; then more out-of-order opens as places free
+  task automatic out_of_order_full();
+    handle_t oldest[$];
+    handle_t waiting[$];
+    handle_t all[NumClasses][$];
+    int rounds;
+    cfg.mode = ModeData;
+    cfg.dest_enable = 4'b0011;
+    set_class(1, 1, PolicyModulo, 8192);
+    set_class(3, 1, PolicyModulo, 8192);
+
+    // Leave gaps in each queue, even IDs going to destination 0 and odd ones to destination 1,
+    // and fill every place out of order
+    for (int k = 0; k < 5; k++) begin
+      for (int c = 1; c < NumClasses; c += 2) begin
+        all[c].push_back(request_open_id(class_t'(c), 32'h1000 + 32'(64 * k), 1024));
+        if (k == 0) oldest.push_back(all[c][$]);
+        all[c].push_back(request_open_id(class_t'(c), 32'h1001 + 32'(64 * k), 1024));
+        if (k == 0) oldest.push_back(all[c][$]);
+      end
+    end
+    for (int k = 0; k < int'(NumSideEntries); k++) begin
+      class_t cls;
+      cls = ((k / 2) % 2 == 0) ? class_t'(1) : class_t'(3);
+      all[cls].push_back(request_open_id(cls, 32'h1008 + 32'(64 * (k / 4) + k % 4), 1024));
+    end
+    wait_opens();
+    if (ooo_held != int'(NumSideEntries)) fail($sformatf("set holds %0d, not full", ooo_held));
+    if (ooo_allowed(1, 32'h1001)) fail("model allows an open with the set full");
+
+    // Close all but the oldest of each queue, which keeps every place
+    foreach (all[c]) begin
+      foreach (all[c][i]) begin
+        if (!(all[c][i] inside {oldest})) request_close(all[c][i], 0);
+      end
+    end
+    repeat (300) @(posedge clk);
+    for (int c = 0; c < NumClasses; c++) begin
+      if (ooo_freed[c] != 0) fail("place freed while the oldest event of its queue is open");
+    end
+    if (sent_count != 0) fail("event sent while the oldest event of its queue is open");
+    $display("tb_evb_sched: set full with %0d places held behind four open events", ooo_held);
+    foreach (oldest[i]) request_close(oldest[i], 0);
+
+    // Open more out-of-order events as places free
+    rounds = 0;
+    for (int k = 0; k < 2 * int'(NumSideEntries); k++) begin
+      class_t cls;
+      event_id_t id;
+      handle_t hn;
+      cls = (k % 2 == 0) ? class_t'(1) : class_t'(3);
+      id = 32'h2000 + 32'(16 * k);
+      hn = request_open_id(cls, id + 8, 1024);
+      all[cls].push_back(hn);
+      while (!ooo_allowed(cls, id + 4)) begin
+        ooo_refused++;
+        @(posedge clk);
+      end
+      all[cls].push_back(request_open_id(cls, id + 4, 1024));
+      waiting.push_back(all[cls][$]);
+      request_close(hn, 0);
+      request_close(all[cls][$], 0);
+      rounds++;
+    end
+    drain("out-of-order set full");
+    $display("tb_evb_sched: set full: %0d places at most, %0d cycles refused, %0d rounds",
+             ooo_held_max, ooo_refused, rounds);
+    if (ooo_held_max != int'(NumSideEntries)) fail("set never filled");
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 1; c < NumClasses; c += 2) begin
+        sent_order[d][c] = {};
+      end
+    end
   endtask
 
   // Completion-ordered events one at a time, each to an idle and ready destination
@@ -621,6 +968,7 @@ module tb_evb_sched;
     released = 0;
     sent_count = 0;
     discarded = 0;
+    clear_ooo_model();
     repeat (2) @(posedge clk);
     open_valid   <= 1'b0;
     closed_valid <= '0;
@@ -692,6 +1040,7 @@ module tb_evb_sched;
     if (!$value$plusargs("discard=%d", discard_pct)) discard_pct = 10;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 30;
     ahead = $test$plusargs("ahead");
+    if (!$value$plusargs("ooo=%d", ooo_pct)) ooo_pct = 0;
     void'($urandom(seed));
     $display("tb_evb_sched: test %s, seed %0d, %0d events, egress takes ahead %0d", test_name,
              seed, num_events, ahead);
@@ -724,6 +1073,9 @@ module tb_evb_sched;
       end
     end
     foreach (class_bytes[c]) class_bytes[c] = 0;
+    clear_ooo_model();
+    ooo_held_max = 0;
+    ooo_refused = 0;
     foreach (policy_checked[p]) policy_checked[p] = 0;
 
     cfg = '0;
@@ -751,6 +1103,13 @@ module tb_evb_sched;
       "drr": drr_shares(num_events);
       "latency": idle_latency(num_events);
       "ahead": back_to_back_events(num_events);
+      "ooo": begin
+        out_of_order_ahead(32'h7FFF_FFF0, "out of order across the sign bit");
+        out_of_order_ahead(32'hFFFF_FFF0, "out of order across the wrap");
+        out_of_order_ahead(32'h0000_1000, "out of order ahead");
+      end
+      "ooo_timeout": out_of_order_timeout();
+      "ooo_full": out_of_order_full();
       "policies": begin
         // Each policy in trigger mode, then hint falling back in data mode
         cfg.dest_enable = 4'b1011;
@@ -784,6 +1143,9 @@ module tb_evb_sched;
 
     $display("tb_evb_sched: %0d opened, %0d sent, %0d discarded, %0d released, errors %0d", opened,
              sent_count, discarded, released, errors);
+    $display("tb_evb_sched: out of order: %0d opened, %0d places at most", ooo_opened.sum(),
+             ooo_held_max);
+    if (ooo_pct > 0 && ooo_opened.sum() == 0) fail("no out-of-order open was made");
     $display("tb_evb_sched: shortest time from close to the event taken by its output: %0d cycles",
              min_latency);
     if (errors == 0) begin
