@@ -246,9 +246,11 @@ Output path
 their queue at open and completion-ordered ones at commit, and offers each
 destination the head of the class chosen by deficit round robin. The charge
 is the event's byte count, reported by the output when it finishes. A
-discarded event is released at once (completion order) or when it reaches
-the head of its queue (ID order). Releases leave one per cycle from pending
-bits per handle, so a burst of discards cannot overflow a queue.
+destination holds up to 6 events that it has been offered and not finished,
+so its output takes the next events while it sends one. A discarded event is
+released at once (completion order) or when it reaches the head of its queue
+(ID order). Releases leave one per cycle from pending bits per handle, so a
+burst of discards cannot overflow a queue.
 
 An ID-ordered queue is a linked list in opening order, which is ID order
 as long as its events open in order. An out-of-order open is not linked.
@@ -260,23 +262,69 @@ without a compare at the head choice. Each queue offers the older of its
 linked head and its oldest entry, and that compare of two IDs is registered
 ahead of the offer. The registered choice has a valid bit that any change of
 the linked head or of the queue's oldest entry (link, fill, dispatch, skip)
-clears, and the queue offers nothing until it has been computed again. An
-entry is freed when its event is dispatched or skipped, and the free is
-reported to the ID lane with its class.
+clears, and the queue offers nothing until it has been computed again. A
+queue without entries offers its linked head, and a queue with entries and
+no linked event offers its oldest entry, both without the compare. The ID of
+each linked head is kept per queue. It is written when an event is linked
+into an empty queue, and read from a memory of the IDs of the linked events
+when the next head loads after a dispatch, which holds back the compare of
+that queue for 2 more cycles. An entry is freed when its event is dispatched
+to its destination or skipped, and the free is reported to the ID lane with
+its class one cycle later.
 
 An ID-ordered event is offered no earlier than 16 cycles after its close
-record reaches the scheduler. The commit moves the watermark where the decide
-stage sees it 3 cycles later, and an out-of-order open decided before that
-reaches the set and the registered choice within 8 more cycles, so by the
-time the event can leave, every older header has either been judged late or
-taken its place ahead of it. Completion-ordered events do not wait.
+record reaches the scheduler. The close flags of ID-ordered events pass an
+11-stage delay on their way to the queues, because the queue path alone
+offers an event 5 cycles after its close. The commit moves the watermark
+where the decide stage sees it 3 cycles later, and an out-of-order open
+decided before that reaches the set and the registered choice within 8 more
+cycles, so by the time the event can leave, every older header has either
+been judged late or taken its place ahead of it. The scheduler keeps the
+order as long as the open record of an older event arrives no more than 11
+cycles after the close record of a newer one. Completion-ordered events do
+not wait.
 
-``evb_egress`` sends the event header in the cycle it takes the event, then
-reads the descriptor of each received port, one ahead, and walks the four
-chains of each fragment with up to four reads in flight. It issues a read
-only when it has room for the return, so a stalled destination stalls only
-its own output. The event CRC-32 is one balanced XOR tree per bit over the
-256-bit beat, registered before and after.
+``evb_egress`` sends the event header in the cycle it takes the event. It
+takes up to 4 events ahead of their headers, keeps up to 4 descriptor reads
+in flight or waiting, and queues up to 8 fragments between the chain walk and
+the framing. The walk reads the first cell of a fragment in the cycle its
+descriptor arrives, and loads the next fragment in the cycle of the last read
+of the one before. A cell read of a chain waits for the link of the chain's
+previous cell, and when that link returns for the chain next in turn, the
+read issues in the same cycle. The four chains then keep 8 beats ahead of
+the output against the buffer's return latency. A descriptor or a returned
+cell passes straight to the framing when nothing waits ahead of it. The walk
+issues a read only when it has room for the return (8 read credits), so a
+stalled destination stalls only its own output. The event CRC-32 is one
+balanced XOR tree per bit over the 256-bit beat, registered before and after.
+
+While its ``tready`` is high, an output sends a beat in every cycle from the
+first payload beat of an event until it has no event left. An output that
+takes an event while idle sends the header at once and then waits for the
+first descriptor and the first cell, which are read one after the other.
+Holding the header back until they arrive would add the same cycles to the
+latency target. Four events are taken ahead, so more than two events in a
+row that carry no fragment (two beats each) can leave idle cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Idle cycles while ready, from the first payload beat on
+     - 0
+     - ``egress/egress_gapless``, ``egress/egress_gapless_tready``,
+       ``egress/egress_ahead_rate`` (``make test UNIT=egress``)
+   * - Idle cycles after the header of an event taken while idle, with a
+       descriptor latency of 3 and a buffer latency of 6 cycles
+     - 9
+     - ``egress/egress_rate`` (``make test UNIT=egress``)
+   * - Payload bytes per cycle, one destination, 16 events of 16 fragments
+       of 16 KiB (target 31.930, no idle cycle)
+     - 31.928, 131,360 beats in 131,369 cycles
+     - ``tb/egress_rate`` (``make test UNIT=tb``)
 
 ``evb_buffer`` grants two reads per cycle to different banks, round robin
 over the four outputs, and avoids banks blocked by the link queues. The link

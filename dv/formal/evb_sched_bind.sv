@@ -11,6 +11,11 @@ bind evb_sched evb_sched_check #(
 `else
     .DestsTakeEvents(1'b0),
 `endif
+`ifdef EVB_SCHED_ONE_QUEUE
+    .OneQueue(1'b1),
+`else
+    .OneQueue(1'b0),
+`endif
     .OpenWindow(FlagDelay)
 ) u_sched_check (
     .clk_i           (clk_i),

@@ -22,7 +22,9 @@ module evb_sched_check
     parameter bit DestsTakeEvents = 1'b0,
     // Cycles after the close of an event in which an older event of its class may still open out
     // of order, which is the scheduler's delay of ID-ordered closes
-    parameter int unsigned OpenWindow = 11
+    parameter int unsigned OpenWindow = 11,
+    // Keep the traffic to one ID-ordered class on destination 0 in data-driven mode
+    parameter bit OneQueue = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -59,11 +61,8 @@ module evb_sched_check
   localparam int unsigned StallW = $clog2(StallBound + 1);
   localparam int unsigned AgeW = $clog2(AgeMax + 1);
   localparam int unsigned DoneAgeW = $clog2(DoneCycles + 2);
-  localparam int unsigned CloseAgeW = $clog2(OpenWindow + 2);
-  localparam int unsigned SpanLimit = 32'h4000_0000;
+  localparam int unsigned SpanLimit = 32'h2000_0000;
   localparam int unsigned HeldW = $clog2(NumSideEntries + 1);
-
-  typedef logic [CloseAgeW-1:0] close_age_t;
 
   typedef logic [AgeW-1:0] age_t;
   typedef logic [DoneAgeW-1:0] done_age_t;
@@ -84,7 +83,6 @@ module evb_sched_check
   age_t [NumHandles-1:0] open_age_q;
   age_t [NumHandles-1:0] wait_q;
   logic [NumHandles-1:0] ooo_q;
-  close_age_t [NumHandles-1:0] close_age_q;
 
   // Per class, the newest ID closed longer ago than the window, as the ID lane's watermark
   // stands for every header it decides
@@ -92,6 +90,12 @@ module evb_sched_check
   event_id_t [NumClasses-1:0] mark_q;
   logic [NumClasses-1:0] mark_valid_d;
   event_id_t [NumClasses-1:0] mark_d;
+  logic [OpenWindow-1:0][NumCommitSlots-1:0] close_hist_valid_q;
+  handle_t [OpenWindow-1:0][NumCommitSlots-1:0] close_hist_handle_q;
+
+  // Age of every pair of events, from the compare of their IDs at the later open
+  logic [NumHandles-1:0][NumHandles-1:0] older_q;
+  logic [NumHandles-1:0] held_newer;
 
   // Per destination and class, the newest ID taken
   logic [NumDests-1:0][NumClasses-1:0] last_valid_q;
@@ -129,6 +133,21 @@ module evb_sched_check
   logic [NumDests-1:0] dest_waiting;
   stall_t [NumDests-1:0] stall_q;
   logic [NumHandles-1:0] idle_late;
+
+  // Every ID lies within 2^29 above a free base, so serial order is a total order among them
+`ifdef FORMAL
+  (* anyconst *) event_id_t id_base;
+`else
+  event_id_t id_base;
+  assign id_base = '0;
+`endif
+
+  // Compare an opening ID once with the IDs held, in the sense the set compares them
+  always_comb begin
+    for (int h = 0; h < NumHandles; h++) begin
+      held_newer[h] = id_newer(id_q[h], open_i.event_id);
+    end
+  end
 
   // Sort this cycle's port events by handle
   always_comb begin
@@ -195,7 +214,7 @@ module evb_sched_check
       open_age_q     <= '0;
       wait_q         <= '0;
       ooo_q          <= '0;
-      close_age_q    <= '0;
+      older_q        <= '0;
       recent_close_q <= '0;
     end else begin
       for (int h = 0; h < NumHandles; h++) begin
@@ -204,9 +223,6 @@ module evb_sched_check
         end
         if (closed_q[h] && (wait_q[h] != age_t'(AgeMax))) begin
           wait_q[h] <= wait_q[h] + 1'b1;
-        end
-        if (closed_q[h] && (close_age_q[h] != close_age_t'(OpenWindow + 1))) begin
-          close_age_q[h] <= close_age_q[h] + 1'b1;
         end
         if (offer_now[h]) begin
           offered_q[h] <= 1'b1;
@@ -223,7 +239,6 @@ module evb_sched_check
           closed_q[closed_i[s].handle]   <= 1'b1;
           discard_q[closed_i[s].handle]  <= closed_i[s].discard;
           wait_q[closed_i[s].handle]     <= age_t'(1);
-          close_age_q[closed_i[s].handle] <= close_age_t'(1);
           promised_q[closed_i[s].handle] <= idle_close_now[closed_i[s].handle];
         end
       end
@@ -248,7 +263,10 @@ module evb_sched_check
         open_age_q[open_i.handle] <= '0;
         wait_q[open_i.handle]     <= '0;
         ooo_q[open_i.handle]      <= open_i.out_of_order;
-        close_age_q[open_i.handle] <= '0;
+        for (int h = 0; h < NumHandles; h++) begin
+          older_q[h][open_i.handle] <= !held_newer[h];
+          older_q[open_i.handle][h] <= held_newer[h];
+        end
       end
       recent_close_q <= {recent_close_q[0], closed_valid_i != '0};
     end
@@ -303,9 +321,7 @@ module evb_sched_check
         for (int h = 0; h < NumHandles; h++) begin
           if ((handle_t'(h) != handle) && live_q[h] && routed_q[h] &&
               (dest_q[h] == dest_t'(d)) && (cls_q[h] == event_o[d].cls) && !taken_q[h] &&
-              !discard_q[h] && !id_newer(
-                  id_q[h], event_o[d].event_id
-              )) begin
+              !discard_q[h] && older_q[h][handle]) begin
             order_ok[d] = 1'b0;
           end
         end
@@ -329,11 +345,29 @@ module evb_sched_check
   always_comb begin
     mark_valid_d = mark_valid_q;
     mark_d = mark_q;
-    for (int h = 0; h < NumHandles; h++) begin
-      if (live_q[h] && closed_q[h] && (close_age_q[h] == close_age_t'(OpenWindow)) &&
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      handle_t h;
+      h = close_hist_handle_q[OpenWindow-1][s];
+      if (close_hist_valid_q[OpenWindow-1][s] &&
           (!mark_valid_d[cls_q[h]] || id_newer(id_q[h], mark_d[cls_q[h]]))) begin
         mark_valid_d[cls_q[h]] = 1'b1;
         mark_d[cls_q[h]] = id_q[h];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_hist_valid_q  <= '0;
+      close_hist_handle_q <= '0;
+    end else begin
+      for (int s = 0; s < NumCommitSlots; s++) begin
+        close_hist_valid_q[0][s]  <= closed_valid_i[s];
+        close_hist_handle_q[0][s] <= closed_i[s].handle;
+      end
+      for (int k = 1; k < OpenWindow; k++) begin
+        close_hist_valid_q[k]  <= close_hist_valid_q[k-1];
+        close_hist_handle_q[k] <= close_hist_handle_q[k-1];
       end
     end
   end
@@ -411,22 +445,23 @@ module evb_sched_check
 
   // State what the ID lane, the close commit and the egresses guarantee
   // An ID-ordered open is newer than every event of its class held, unless it opens out of order.
-  // Then it has a place, is newer than the class mark and lies within 2^30 of the held IDs.
+  // Then it has a place and is newer than the class mark. Every ID lies in the window.
   always_comb begin
     open_in_order = 1'b1;
     open_allowed  = 1'b1;
     if (open_valid_i && cfg_i.cls[open_i.cls].id_ordered) begin
       for (int h = 0; h < NumHandles; h++) begin
         if (live_q[h] && (cls_q[h] == open_i.cls)) begin
-          if (!open_i.out_of_order && !id_newer(open_i.event_id, id_q[h])) begin
+          if (!open_i.out_of_order && held_newer[h]) begin
             open_in_order = 1'b0;
           end
-          if (open_i.event_id == id_q[h] ||
-              ((open_i.event_id - id_q[h]) >= SpanLimit &&
-               (id_q[h] - open_i.event_id) >= SpanLimit)) begin
+          if (open_i.event_id == id_q[h]) begin
             open_allowed = 1'b0;
           end
         end
+      end
+      if ((open_i.event_id - id_base) >= SpanLimit) begin
+        open_allowed = 1'b0;
       end
       if (open_i.out_of_order && ((held_q == HeldW'(NumSideEntries)) ||
                                   (mark_valid_q[open_i.cls] &&
@@ -520,6 +555,13 @@ module evb_sched_check
           BytesWithinQuantum,
           !done_valid_i[d] || (done_i[d].bytes <= event_bytes_t'(cfg_i.cls[done_i[d].cls].quantum)))
     end
+  end
+
+  // Narrow the traffic to a single queue
+  if (OneQueue) begin : gen_one_queue
+    `EVB_PROVE_ASSUME(OneDestination, (cfg_i.dest_enable == 4'b0001) && (cfg_i.mode == ModeData))
+    `EVB_PROVE_ASSUME(OneClass, !open_valid_i || (open_i.cls == class_t'(1)))
+    `EVB_PROVE_ASSUME(ClassIdOrdered, cfg_i.cls[1].id_ordered)
   end
 
   // Check the ID order of each destination
