@@ -168,14 +168,26 @@ every reachable state.
      - pass
      - 52 s
    * - A destination takes the events of an ID-ordered class in ascending ID
-       order in serial arithmetic: no event is taken while an older event of
-       its class and destination waits. The destinations may stall at any
-       time.
+       order in serial arithmetic, out-of-order opens included: no event is
+       taken while an older event of its class and destination waits, and
+       the IDs taken from a queue only grow. The destinations may stall at
+       any time. The traffic is one ID-ordered class on destination 0 in
+       data-driven mode, and the close delay is cut to 1 stage.
      - ``evb_sched``, round robin cut (``sched_order``)
      - BMC
-     - 10 cycles
-     - undecided [1]_
-     - over 900 s [2]_
+     - 12 cycles
+     - @ORDER_RESULT@
+     - @ORDER_TIME@
+   * - Every ID-ordered queue offers its oldest event, linked or held in the
+       out-of-order set, discarded or not, and dispatches its events in
+       ascending ID order. A freed place is reported exactly for each pop
+       from the set, with the class of the queue. Appends, fills, closes and
+       pops of all 16 queues are free within the assumptions.
+     - ``evb_sched_queues`` (``sched_queue_order``)
+     - BMC
+     - 14 cycles
+     - @QUEUE_RESULT@
+     - @QUEUE_TIME@
    * - Every offered record carries the class, destination and event ID of
        its open, and a handle is released only after its event is done or
        discarded.
@@ -214,12 +226,28 @@ limited by the round-robin quanta, which no proof bounds.
 
 The scheduler depths are small. A closed event reaches the offer of an idle
 destination 6 cycles after reset, inside the depth of 8 of the offer, record
-and bypass jobs. The first ID-ordered event can be taken 9 cycles after
-reset, so the order check needs a depth of at least 10, and at that depth the
-solver did not finish within 900 seconds. At a depth of 9 the order check
-passes in seconds but reaches no take of an ID-ordered event. A second take
-from the same queue was not reached within 11 cycles even as a cover. Each
-further cycle of depth roughly doubled the time of a scheduler job.
+and bypass jobs. Each further cycle of depth roughly doubled the time of a
+scheduler job.
+
+The order of out-of-order opens is proved in two jobs. ``sched_queue_order``
+takes the queues alone, where the set, the age matrix and the registered
+choice live. The shortest path it needs is an event linked and an older one
+filled into the set in cycle 1, both closed in cycle 2, and the choice
+registered in cycle 3, so the first offer of a queue with both sides comes in
+cycle 4. A dispatch of the linked head loads the next head 2 cycles later and
+gets its ID back 2 cycles after that, so a second compare of the same queue
+is registered 6 cycles after the first dispatch, and 14 cycles cover two
+dispatches from one queue with a head reload between them. ``sched_order``
+checks the whole scheduler with the record path, the destination choice and
+the dispatch. With the close delay cut to 1 stage, an event opened in cycle 1
+and closed in cycle 4 is taken in cycle 10 at the earliest, so a depth of 12
+covers the first take of a queue that holds a linked event and an older
+out-of-order entry. The delay line is a shift register, so cutting it to 1
+stage only shortens the window that the proof gives out-of-order opens (1
+cycle after the close of a newer event instead of 11). The checkers compare
+each ID once, when its event joins, and keep the result in an age matrix of
+their own, because the solver stalled on the compares of every pair at every
+offer.
 
 Assumptions
 -----------
@@ -255,9 +283,26 @@ The scheduler proofs hold the configuration constant and assume:
 * An open names a handle that the scheduler does not hold. The handle pool
   gives out only released handles.
 * An open of an ID-ordered class has an ID newer than every event of its
-  class that the scheduler still holds. The ID lane opens the events of such
-  a class in ascending order, and the events in flight span less than half
-  the ID space.
+  class that the scheduler still holds, unless it is marked out of order.
+  The ID lane opens the events of such a class in ascending order, except
+  for out-of-order opens.
+* An out-of-order open is of an ID-ordered class, has a free place (the
+  places given out less those reported freed), carries an ID that no event
+  of its class holds, and is newer than every event of its class that closed
+  more cycles before than the close delay. The ID lane refuses an open
+  without a place and judges a header late once its class's watermark has
+  passed it.
+* Every ID lies in the 32 values around 2^32 (``0xFFFF_FFF0`` to
+  ``0x0000_000F``). The scheduler uses IDs only through their differences
+  in serial arithmetic and through the ID memory, so this window stands for
+  any other of that span, and the events of a class in flight span less
+  than 2^30 IDs anyway. Without the window the solver did not get past the
+  third cycle of the queue job within 25 minutes.
+* In the queue job, an event is appended in order (newer than every event
+  of its queue and than the last one dispatched), a fill has a place and is
+  newer than the last event dispatched from its queue, a close names a held
+  event once, and a pop takes a queue that offers a ready or discarded
+  event.
 * A close names a held handle that is not closed yet, at least 3 cycles after
   its open, and the two commit slots name different handles. The close
   commit closes each open once, and its pipeline is longer than 3 cycles.
@@ -286,8 +331,10 @@ The following properties are checked in simulation only, or not at all:
   Building its proof model took longer than 15 minutes, so it reached no
   depth and is not part of the jobs. The cell totals and the offer bound are
   proved on their units instead.
-* ID order per destination (``sched_order``), which ended undecided as
-  described above.
+* ID order per destination for more than one class or destination at the
+  scheduler level. ``sched_order`` narrows the traffic to one queue, and the
+  interaction of queues in the shared set is proved in ``sched_queue_order``
+  only.
 * The lazy-initialization bank proof (``alloc_bank_lazy``) and the expiry
   bound (``timeout_bound``) ended undecided within 900 seconds in these
   runs. The BMC of the expiry bound had reached 15 cycles without a

@@ -61,7 +61,7 @@ module evb_sched_check
   localparam int unsigned StallW = $clog2(StallBound + 1);
   localparam int unsigned AgeW = $clog2(AgeMax + 1);
   localparam int unsigned DoneAgeW = $clog2(DoneCycles + 2);
-  localparam int unsigned SpanLimit = 32'h2000_0000;
+  localparam int unsigned WindowW = 4;
   localparam int unsigned HeldW = $clog2(NumSideEntries + 1);
 
   typedef logic [AgeW-1:0] age_t;
@@ -134,18 +134,18 @@ module evb_sched_check
   stall_t [NumDests-1:0] stall_q;
   logic [NumHandles-1:0] idle_late;
 
-  // Every ID lies within 2^29 above a free base, so serial order is a total order among them
-`ifdef FORMAL
-  (* anyconst *) event_id_t id_base;
-`else
-  event_id_t id_base;
-  assign id_base = '0;
-`endif
+  // Every ID lies in the 32 values around 2^32. The design uses IDs only through their
+  // differences, so this window stands for any other, and it keeps the solver to the low bits.
+  localparam logic [EventIdW-WindowW-1:0] BlockBelow = '1;
+  localparam logic [EventIdW-WindowW-1:0] BlockAbove = '0;
 
   // Compare an opening ID once with the IDs held, in the sense the set compares them
   always_comb begin
-    for (int h = 0; h < NumHandles; h++) begin
-      held_newer[h] = id_newer(id_q[h], open_i.event_id);
+    held_newer = '0;
+    if (open_valid_i) begin
+      for (int h = 0; h < NumHandles; h++) begin
+        held_newer[h] = id_newer(id_q[h], open_i.event_id);
+      end
     end
   end
 
@@ -460,7 +460,8 @@ module evb_sched_check
           end
         end
       end
-      if ((open_i.event_id - id_base) >= SpanLimit) begin
+      if ((open_i.event_id[EventIdW-1:WindowW] != BlockBelow) &&
+          (open_i.event_id[EventIdW-1:WindowW] != BlockAbove)) begin
         open_allowed = 1'b0;
       end
       if (open_i.out_of_order && ((held_q == HeldW'(NumSideEntries)) ||

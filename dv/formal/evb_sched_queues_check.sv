@@ -35,7 +35,7 @@ module evb_sched_queues_check
     input class_t                                 freed_cls_o
 );
 
-  localparam int unsigned SpanLimit = 32'h2000_0000;
+  localparam int unsigned WindowW = 4;
   localparam int unsigned SideCountW = $clog2(NumHandles + 1);
 
   typedef logic [QueueW-1:0] queue_t;
@@ -72,24 +72,27 @@ module evb_sched_queues_check
   handle_t popped_handle;
   logic side_behind_linked;
 
-  // Every ID lies within 2^29 above a free base, so their serial order is a total order
-`ifdef FORMAL
-  (* anyconst *) event_id_t id_base;
-`else
-  event_id_t id_base;
-  assign id_base = '0;
-`endif
+  // Every ID lies in the 32 values around 2^32. The design uses IDs only through their
+  // differences, so this window stands for any other, and it keeps the solver to the low bits.
+  localparam logic [EventIdW-WindowW-1:0] BlockBelow = '1;
+  localparam logic [EventIdW-WindowW-1:0] BlockAbove = '0;
 
   function automatic logic in_window(event_id_t id);
-    return (id - id_base) < SpanLimit;
+    return (id[EventIdW-1:WindowW] == BlockBelow) || (id[EventIdW-1:WindowW] == BlockAbove);
   endfunction
 
   // Compare each new ID once with the IDs held, each in the same sense as the queues compare it:
   // a linked event against an entry, and a held entry against a new one
   always_comb begin
+    append_newer = '0;
+    held_newer = '0;
     for (int h = 0; h < NumHandles; h++) begin
-      append_newer[h] = id_newer(append_id_i, id_q[h]);
-      held_newer[h]   = id_newer(id_q[h], fill_id_i);
+      if (append_valid_i[0]) begin
+        append_newer[h] = id_newer(append_id_i, id_q[h]);
+      end
+      if (fill_valid_i) begin
+        held_newer[h] = id_newer(id_q[h], fill_id_i);
+      end
     end
     append_newer_than_fill = id_newer(append_id_i, fill_id_i);
   end
@@ -198,6 +201,7 @@ module evb_sched_queues_check
   assign freed_exact = (freed_valid_o == side_popped) &&
       (!freed_valid_o || (freed_cls_o == class_t'(pop_queue_i)));
 
+`ifdef FORMAL
   // State what the scheduler and the ID lane guarantee
   always_comb begin
     appends_legal = 1'b1;
@@ -272,6 +276,7 @@ module evb_sched_queues_check
 
   assign pops_legal = !pop_valid_i ||
       ((pop_select_i == (NumQueues'(1) << pop_queue_i)) && (ready_o[pop_queue_i] || skip_o[pop_queue_i]));
+`endif
 
   // Mark an offer from the set while a linked event waits in the same queue
   always_comb begin
