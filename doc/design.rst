@@ -173,8 +173,15 @@ is checked per cycle, which is far faster than IDs can advance by 2^30.
 
 A handle returns to its free list when the event is closed, every accepted
 port has closed, the scheduler has released it, and the walker has finished
-any job for it. An expiry carries the handle's two-bit open generation and is
-dropped if the handle has closed or reopened since.
+any job for it. These conditions are registered per handle into a ready flag,
+and a flag per group of 32 handles marks the groups that hold a ready handle.
+The release pick starts after the last handle released and takes the first
+ready handle in rotating order, one per cycle. The group flags leave out the
+handle picked in the same cycle, so a pick is made in every cycle in which a
+ready handle has waited one cycle. A fragment close is the slowest condition
+to reach the pick, which is 4 cycles after it, and the free count includes the
+handle 2 cycles after the pick. An expiry carries the handle's two-bit open
+generation and is dropped if the handle has closed or reopened since.
 
 Deadlines are kept in two banks of even and odd handles. The scanner reads
 one handle per bank per cycle, so it covers every handle in 256 cycles at

@@ -448,9 +448,18 @@ An event is open from the moment it is opened until its close, which happens
 when every expected port has delivered its fragment or when its timeout
 expires. The expected ports of an event are its class's ``EXPECTED_PORTS``
 limited to the ports enabled in ``PORT_ENABLE``. Up to 512 events can be in
-flight (open, closed and waiting, or being sent). An event keeps its place
-until it has been sent or discarded and every fragment accepted for it has
-ended.
+flight (open, closed and waiting, or being sent). An event keeps its place,
+called its handle, until it has been sent or discarded and every fragment
+accepted for it has ended.
+
+A handle returns to the free pool (and to ``FREE_HANDLES``) once its event has
+closed, every fragment accepted for it has ended, it has been sent or
+discarded, and the stored data of any fragment that ended after the close has
+been freed. One handle returns per cycle. A handle is counted free no later
+than 6 cycles after the last of these conditions, plus one cycle for each
+handle that returns ahead of it in the meantime. Handles that wait together
+return in rotating order of their numbers, so fewer than 512 return ahead of
+any one of them.
 
 Trigger-driven mode
 ~~~~~~~~~~~~~~~~~~~

@@ -99,6 +99,15 @@ module evb_handle_pool
   // Two-level pick
   logic [NumGroups-1:0] walk_group_any_q;
   logic [NumGroups-1:0] release_group_any_q;
+  logic [NumGroups-1:0] release_group_any_d;
+  logic [NumGroups-1:0] release_group_many;
+  handle_t release_pointer_q;
+  group_select_t pointer_group;
+  group_index_t pointer_index;
+  group_bits_t pointer_above;
+  logic pointer_above_any;
+  logic release_group_found;
+  group_select_t release_group;
   logic walk_found;
   handle_t walk_found_handle;
   logic release_found;
@@ -136,6 +145,29 @@ module evb_handle_pool
 
   function automatic handle_t group_handle(group_select_t group, group_index_t index);
     return handle_t'({group, index});
+  endfunction
+
+  function automatic logic at_least_two(group_bits_t bits);
+    logic any;
+    logic two;
+    any = 1'b0;
+    two = 1'b0;
+    for (int i = 0; i < GroupSize; i++) begin
+      two = two | (any & bits[i]);
+      any = any | bits[i];
+    end
+    return two;
+  endfunction
+
+  // First flagged group at or after the start group, wrapping around
+  // The group count is a power of two, so the sum wraps by itself.
+  function automatic logic [GroupSelectW:0] rotated_group(logic [NumGroups-1:0] groups,
+                                                          group_select_t start);
+    logic [NumGroups-1:0] rotated;
+    logic [GroupSelectW:0] offset;
+    rotated = NumGroups'({groups, groups} >> start);
+    offset = lowest_group(rotated);
+    return {offset[GroupSelectW], group_select_t'(offset[GroupSelectW-1:0] + start)};
   endfunction
 
   // Hand out never-used handles first, then recycled ones
@@ -259,22 +291,19 @@ module evb_handle_pool
     end
   end
 
-  // Register which groups hold a candidate
+  // Pick the lowest walk candidate of the first flagged group
+  // The group flags are a cycle old, so a group emptied by the last pick gives no pick
+  // for one cycle. The choice inside the group uses the live candidates.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_group_any_q <= '0;
-      release_group_any_q <= '0;
     end else begin
       for (int unsigned g = 0; g < NumGroups; g++) begin
         walk_group_any_q[g] <= walk_candidate[g] != '0;
-        release_group_any_q[g] <= release_candidate[g] != '0;
       end
     end
   end
 
-  // Pick the lowest candidate of the first flagged group
-  // The group flags are a cycle old, so a group emptied by the last pick gives no pick
-  // for one cycle. The choice inside the group uses the live candidates.
   always_comb begin
     logic [GroupSelectW:0] group_pick;
     logic [ GroupIndexW:0] index_pick;
@@ -283,11 +312,59 @@ module evb_handle_pool
     index_pick = lowest_in_group(walk_candidate[group_pick[GroupSelectW-1:0]]);
     walk_found = group_pick[GroupSelectW] && index_pick[GroupIndexW];
     walk_found_handle = group_handle(group_pick[GroupSelectW-1:0], index_pick[GroupIndexW-1:0]);
+  end
 
-    group_pick = lowest_group(release_group_any_q);
-    index_pick = lowest_in_group(release_candidate[group_pick[GroupSelectW-1:0]]);
-    release_found = group_pick[GroupSelectW] && index_pick[GroupIndexW];
-    release_found_handle = group_handle(group_pick[GroupSelectW-1:0], index_pick[GroupIndexW-1:0]);
+  // Pick releases in rotating order after the last one
+  // A waiting handle is passed over at most once, which bounds its wait by the handle
+  // count. The pointer group is searched first only if it holds a candidate above the
+  // pointer, and otherwise last, from its lowest candidate.
+  if (NumGroups > 1) begin : gen_pointer_group
+    assign pointer_group = group_select_t'(release_pointer_q >> GroupIndexW);
+  end else begin : gen_one_group
+    assign pointer_group = '0;
+  end
+  assign pointer_index = group_index_t'(release_pointer_q);
+  assign pointer_above = release_candidate[pointer_group] &
+      ((~group_bits_t'(0) << pointer_index) << 1);
+  assign pointer_above_any = pointer_above != '0;
+
+  always_comb begin
+    logic [GroupSelectW:0] group_pick;
+    logic [ GroupIndexW:0] index_pick;
+    group_select_t start;
+
+    start = pointer_above_any || NumGroups == 1 ? pointer_group : pointer_group + 1'b1;
+    group_pick = rotated_group(release_group_any_q, start);
+    release_group_found = group_pick[GroupSelectW];
+    release_group = group_pick[GroupSelectW-1:0];
+    if (pointer_above_any && release_group == pointer_group) begin
+      index_pick = lowest_in_group(pointer_above);
+    end else begin
+      index_pick = lowest_in_group(release_candidate[release_group]);
+    end
+    release_found = release_group_found && index_pick[GroupIndexW];
+    release_found_handle = group_handle(release_group, index_pick[GroupIndexW-1:0]);
+  end
+
+  // Flag the groups that still hold a candidate after this cycle's pick
+  // Leaving the pick out keeps the flags exact, so a release leaves in every cycle in
+  // which a candidate has waited for one cycle.
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_release_group
+    assign release_group_many[g] = at_least_two(release_candidate[g]);
+    assign release_group_any_d[g] = release_group_many[g] ||
+        (release_candidate[g] != '0 && !(release_group_found && release_group == group_select_t'(g)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_group_any_q <= '0;
+      release_pointer_q <= '1;
+    end else begin
+      release_group_any_q <= release_group_any_d;
+      if (release_found) begin
+        release_pointer_q <= release_found_handle;
+      end
+    end
   end
 
   // Register the picks
@@ -383,6 +460,7 @@ module evb_handle_pool
   `EVB_ASSERT(
       WalkPickReady,
       walk_pick_valid_q |-> in_use_i[walk_pick_q] && settled_i[walk_pick_q] && sched_released_q[walk_pick_q] && covered_i[walk_pick_q] && walk_state_q[walk_pick_q] == WalkNone)
+  `EVB_ASSERT(ReleaseFlagExact, |release_group_any_q |-> release_found)
   `EVB_ASSERT(ReleaseNotWalked,
               release_valid_o && walk_pick_valid_q |-> release_handle_o != walk_pick_q)
 

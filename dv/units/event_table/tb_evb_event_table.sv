@@ -10,7 +10,9 @@ module tb_evb_event_table;
   localparam int S = NumSets;
   localparam int E = NumCamEntries;
   localparam int C = NumClasses;
-  localparam int Definite = 12;
+  // Handles return one per cycle, each at most this many cycles after its last condition
+  // unless earlier returns take the cycles
+  localparam int ReturnBound = 6;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -162,6 +164,7 @@ module tb_evb_event_table;
     bit walk_issued;
     bit walk_done;
     int ready_cycle;
+    int join_cycle;
     int grants;
     int opened_at;
   } model_handle_t;
@@ -192,6 +195,15 @@ module tb_evb_event_table;
   model_reg_t newest_processed;
   int accepts_processed;
   logic [C-1:0] admit_history[int];
+
+  // Return slots of the handle pool, one per cycle, in any order
+  int return_joins[int];
+  int return_waiting;
+  int return_count;
+  int return_step_cycle = -1;
+  int return_count_at[int];
+  int return_drained_at[int];
+  int returns_reused;
 
   // Expected totals
   int exp_opened[C], got_opened[C];
@@ -274,9 +286,44 @@ module tb_evb_event_table;
     return mh[h].used && mh[h].ready_cycle >= 0 && mh[h].ready_cycle <= at;
   endfunction
 
+  // Take the return slot of one cycle for the longest waiting handle
+  // Counts are all the pool promises, so the model need not know which handle returns.
+  function automatic void step_returns(int at);
+    if (at <= return_step_cycle) return;
+    return_step_cycle = at;
+    if (return_joins.exists(at)) begin
+      return_waiting += return_joins[at];
+      return_joins.delete(at);
+    end
+    if (return_waiting > 0) begin
+      return_waiting--;
+      return_count++;
+    end
+    return_count_at[at] = return_count;
+    if (return_waiting == 0) return_drained_at[at] = at;
+    else if (return_drained_at.exists(at - 1)) return_drained_at[at] = return_drained_at[at-1];
+    else return_drained_at[at] = -1;
+  endfunction
+
+  function automatic int returns_by(int at);
+    if (at >= return_step_cycle) return return_count;
+    if (return_count_at.exists(at)) return return_count_at[at];
+    return 0;
+  endfunction
+
+  // A handle has surely returned once no handle has waited since it joined
+  function automatic bit surely_returned(int h, int at);
+    int drained;
+    if (!mh[h].used || mh[h].ready_cycle < 0) return 1'b0;
+    if (at >= return_step_cycle) at = return_step_cycle;
+    drained = return_drained_at.exists(at) ? return_drained_at[at] : -1;
+    return drained >= mh[h].join_cycle;
+  endfunction
+
   // Handles free at the decide cycle, counting recent releases as either
   function automatic void handle_counts(int at, output int free_min, output int free_max,
                                         output int use_min[C], output int use_max[C]);
+    int returned;
     free_min = 0;
     free_max = 0;
     for (int c = 0; c < C; c++) begin
@@ -288,12 +335,13 @@ module tb_evb_event_table;
         free_min++;
         free_max++;
       end else begin
-        if (releasable(h, at - Definite)) free_min++;
-        else use_max[mh[h].cls]++;
+        if (!surely_returned(h, at)) use_max[mh[h].cls]++;
         if (releasable(h, at)) free_max++;
         else use_min[mh[h].cls]++;
       end
     end
+    returned = returns_by(at) - returns_reused;
+    if (returned > 0) free_min += returned;
   endfunction
 
   function automatic void admissible(int c, int set, int at, output bit low, output bit high);
@@ -357,6 +405,7 @@ module tb_evb_event_table;
     if (mh[h].used && !releasable(h, at)) begin
       fail($sformatf("handle %0d reopened before its release conditions held", h));
     end
+    if (mh[h].used) returns_reused++;
     mh[h] = '{
         used: 1'b1,
         closed: 1'b0,
@@ -377,6 +426,7 @@ module tb_evb_event_table;
         walk_issued: 1'b0,
         walk_done: 1'b0,
         ready_cycle: -1,
+        join_cycle: -1,
         grants: 0,
         opened_at: at
     };
@@ -469,8 +519,25 @@ module tb_evb_event_table;
   int retire_due[$];
   handle_t retire_handle[$];
 
+  // CAM entries retired in the cycle before the decide of a header
+  int cam_retired_cycle[longint];
+  int cam_retired_handle[longint];
+
   // Header decision of the model
+  // A CAM entry retired in the decide cycle is still found by the compare a cycle before,
+  // so the header sees the closed event.
   task automatic model_header(pending_hdr_t item, hdr_rsp_t got, int at);
+    longint key;
+    bit restore;
+    key = key_of(item.req.event_id);
+    restore = !open_events.exists(key) && cam_retired_cycle.exists(key) &&
+        cam_retired_cycle[key] == at;
+    if (restore) open_events[key] = cam_retired_handle[key];
+    model_header_decide(item, got, at);
+    if (restore) open_events.delete(key);
+  endtask
+
+  task automatic model_header_decide(pending_hdr_t item, hdr_rsp_t got, int at);
     hdr_req_t req;
     int c;
     int h;
@@ -794,6 +861,8 @@ module tb_evb_event_table;
     if (mh[h].in_cam) begin
       cam_count--;
       cam_class[c]--;
+      cam_retired_cycle[key_of(mh[h].id)] = cycle;
+      cam_retired_handle[key_of(mh[h].id)] = h;
     end else begin
       open_ways[set]--;
       tomb_count[set]++;
@@ -815,16 +884,28 @@ module tb_evb_event_table;
             h
         ) || mh[h].walk_done)) begin
       mh[h].ready_cycle = at;
+      mh[h].join_cycle = at - 1 + ReturnBound;
+      if (return_joins.exists(mh[h].join_cycle)) return_joins[mh[h].join_cycle]++;
+      else return_joins[mh[h].join_cycle] = 1;
     end
   endfunction
 
   // Start of run for the model and the environment
   task automatic model_reset();
     for (int h = 0; h < H; h++) begin
-      mh[h] = '{default: 0, ready_cycle: -1};
+      mh[h] = '{default: 0, ready_cycle: -1, join_cycle: -1};
       committed[h] = 1'b0;
     end
     open_events.delete();
+    cam_retired_cycle.delete();
+    cam_retired_handle.delete();
+    return_joins.delete();
+    return_count_at.delete();
+    return_drained_at.delete();
+    return_waiting = 0;
+    return_count = 0;
+    return_step_cycle = -1;
+    returns_reused = 0;
     for (int s = 0; s < S; s++) begin
       tombs[s].delete();
       open_ways[s]  = 0;
@@ -1149,6 +1230,7 @@ module tb_evb_event_table;
     if (int'(cam_used) != cam_count) begin
       fail($sformatf("CAM use %0d, model %0d", cam_used, cam_count));
     end
+    step_returns(cycle);
     begin
       int free_min, free_max;
       int use_min[C], use_max[C];
