@@ -141,6 +141,12 @@ of one event and two first fragments of one new event see each other. Way
 state (free, open, tombstone) and the overflow entries are in flops, and a
 retire is a direct write of the way state.
 
+The decide stage registers its open and join of a handle, and the handle's
+flags (in use, closed, seen ports, truncated, mismatch) take them one cycle
+later. The next decide and the settle of a commit read the pending open or
+join through a bypass, so a second header of the event, a duplicate and a join
+that meets the commit are judged as if the flags had already changed.
+
 Done flags are flops per handle and port, set by all ports in one cycle. A
 registered comparator per handle reports complete handles. ``evb_timeout``
 commits up to two handles per cycle, complete handles first, and owns the

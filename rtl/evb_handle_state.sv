@@ -50,6 +50,10 @@ module evb_handle_state
     output logic       [NumHandles-1:0] complete_o
 );
 
+  logic open_valid_q;
+  handle_open_t open_q;
+  logic join_valid_q;
+  handle_join_t join_q;
   logic [NumHandles-1:0] in_use_q;
   logic [NumHandles-1:0] closed_q;
   logic [NumHandles-1:0] settled_q;
@@ -58,10 +62,29 @@ module evb_handle_state
   logic [NumHandles-1:0] covered_q;
   logic [NumHandles-1:0] complete_q;
   logic [NumHandles-1:0] commit_now;
+  logic query_open_hit;
+  logic query_join_hit;
   logic [NumHandles-1:0] all_done;
   class_t [NumHandles-1:0] cls_q;
   port_mask_t [NumHandles-1:0] seen_q;
   port_mask_t [NumHandles-1:0] done_q;
+
+  // Register the updates of the decide stage
+  // Applying them a cycle later keeps the decide off the per-handle flops. The next
+  // decide and the settle read the pending update through the bypasses below.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+      open_q <= '0;
+      join_valid_q <= 1'b0;
+      join_q <= '0;
+    end else begin
+      open_valid_q <= open_valid_i;
+      open_q <= open_i;
+      join_valid_q <= join_valid_i;
+      join_q <= join_i;
+    end
+  end
 
   // Decode the commits of this cycle
   always_comb begin
@@ -81,9 +104,10 @@ module evb_handle_state
     logic settle_here;
     port_mask_t done_set;
     port_mask_t settle_done;
+    port_mask_t join_seen;
 
-    assign open_here = open_valid_i && open_i.handle == handle_t'(h);
-    assign join_here = join_valid_i && join_i.handle == handle_t'(h);
+    assign open_here = open_valid_q && open_q.handle == handle_t'(h);
+    assign join_here = join_valid_q && join_q.handle == handle_t'(h);
     assign release_here = release_valid_i && release_handle_i == handle_t'(h);
 
     // Collect the done flags written this cycle
@@ -106,6 +130,7 @@ module evb_handle_state
       end
     end
     assign settle_done = done_q[h];
+    assign join_seen = join_here ? port_mask_t'(1) << join_q.port : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -122,10 +147,10 @@ module evb_handle_state
           in_use_q[h] <= 1'b1;
           closed_q[h] <= 1'b0;
           settled_q[h] <= 1'b0;
-          truncated_q[h] <= open_i.truncated;
+          truncated_q[h] <= open_q.truncated;
           mismatch_q[h] <= 1'b0;
-          cls_q[h] <= open_i.cls;
-          seen_q[h] <= open_i.first_seen ? port_mask_t'(1) << open_i.first_port : '0;
+          cls_q[h] <= open_q.cls;
+          seen_q[h] <= open_q.first_seen ? port_mask_t'(1) << open_q.first_port : '0;
           done_q[h] <= '0;
         end else begin
           if (release_here) begin
@@ -134,15 +159,16 @@ module evb_handle_state
           if (commit_now[h]) begin
             closed_q[h] <= 1'b1;
           end
+          // A join decided in the cycle of the commit lands with the settle
           if (settle_here) begin
             settled_q[h] <= 1'b1;
-            seen_q[h] <= seen_q[h] & ~settle_done;
+            seen_q[h] <= (seen_q[h] | join_seen) & ~settle_done;
           end else if (join_here) begin
-            seen_q[h][join_i.port] <= 1'b1;
+            seen_q[h] <= seen_q[h] | join_seen;
           end
           if (join_here) begin
-            truncated_q[h] <= truncated_q[h] | join_i.truncated;
-            mismatch_q[h]  <= mismatch_q[h] | join_i.bcid_mismatch;
+            truncated_q[h] <= truncated_q[h] | join_q.truncated;
+            mismatch_q[h]  <= mismatch_q[h] | join_q.bcid_mismatch;
           end
           done_q[h] <= done_q[h] | done_set;
         end
@@ -165,19 +191,37 @@ module evb_handle_state
     end
   end
 
-  // Read ports
-  assign query_closed_o = closed_q[query_handle_i];
-  assign query_seen_o   = seen_q[query_handle_i];
+  // Read the decide's handle with the pending open or join
+  assign query_open_hit = open_valid_q && open_q.handle == query_handle_i;
+  assign query_join_hit = join_valid_q && join_q.handle == query_handle_i;
+  assign query_closed_o = query_open_hit ? 1'b0 : closed_q[query_handle_i];
 
+  always_comb begin
+    if (query_open_hit) begin
+      query_seen_o = open_q.first_seen ? port_mask_t'(1) << open_q.first_port : '0;
+    end else begin
+      query_seen_o = seen_q[query_handle_i];
+    end
+    if (query_join_hit) begin
+      query_seen_o[join_q.port] = 1'b1;
+    end
+  end
+
+  // Read the settled handles with the pending join
   for (genvar slot = 0; slot < NumCommitSlots; slot++) begin : gen_settle_read
-    assign settle_seen_o[slot] = seen_q[settle_handle_i[slot]];
+    logic settle_join_hit;
+
+    assign settle_join_hit = join_valid_q && join_q.handle == settle_handle_i[slot];
+    assign settle_seen_o[slot] = seen_q[settle_handle_i[slot]] |
+        (settle_join_hit ? port_mask_t'(1) << join_q.port : '0);
     assign settle_done_o[slot] = done_q[settle_handle_i[slot]];
     assign settle_cls_o[slot] = cls_q[settle_handle_i[slot]];
     assign settle_all_done_o[slot] = all_done[settle_handle_i[slot]];
     assign settle_status_o[slot] = '{
             partial: 1'b0,
-            truncated: truncated_q[settle_handle_i[slot]],
-            bcid_mismatch: mismatch_q[settle_handle_i[slot]],
+            truncated: truncated_q[settle_handle_i[slot]] || (settle_join_hit && join_q.truncated),
+            bcid_mismatch:
+                mismatch_q[settle_handle_i[slot]] || (settle_join_hit && join_q.bcid_mismatch),
             fragment_error: 1'b0,
             data_error: 1'b0
         };
@@ -196,10 +240,16 @@ module evb_handle_state
   assign covered_o = covered_q;
   assign complete_o = complete_q;
 
-  // Lifetime checks
-  `EVB_ASSERT(OpenFreeHandle, open_valid_i |-> !in_use_q[open_i.handle])
-  `EVB_ASSERT(JoinOpenHandle, join_valid_i |-> in_use_q[join_i.handle] && !closed_q[join_i.handle])
-  `EVB_ASSERT(JoinNewPort, join_valid_i |-> !seen_q[join_i.handle][join_i.port])
+  // Lifetime checks, on the decide and on the update
+  `EVB_ASSERT(OpenFreeHandle,
+              open_valid_i |-> !in_use_q[open_i.handle] &&
+                  !(open_valid_q && open_q.handle == open_i.handle))
+  `EVB_ASSERT(JoinOpenHandle,
+              join_valid_i |-> query_handle_i == join_i.handle && !query_closed_o &&
+                  (in_use_q[join_i.handle] || query_open_hit))
+  `EVB_ASSERT(JoinNewPort, join_valid_i |-> !query_seen_o[join_i.port])
+  `EVB_ASSERT(OpenApplied, open_valid_q |-> !in_use_q[open_q.handle])
+  `EVB_ASSERT(JoinApplied, join_valid_q |-> in_use_q[join_q.handle] && !seen_q[join_q.handle][join_q.port])
   `EVB_ASSERT(ReleaseClosedHandle,
               release_valid_i |-> in_use_q[release_handle_i] && settled_q[release_handle_i])
   for (genvar slot = 0; slot < NumCommitSlots; slot++) begin : gen_commit_checks
