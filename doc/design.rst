@@ -171,11 +171,16 @@ lossless class always finds one. Without a place the open is refused like an
 open without space (retry or drop by class, with the tombstone of a dropped
 event). Each returned place steps the release counter in the same cycle as
 the credit, so a retry answered with the count read before the return still
-sees the counter move.
+sees the counter move. ``OUT_OF_ORDER_FULL`` is counted for every refused
+header that found no place for its class, whether or not space was also
+short.
 
 A class's watermark and newest accepted and opened IDs are cleared when they
 fall more than 2^30 behind the newest ID of any header or accept. One class
-is checked per cycle, which is far faster than IDs can advance by 2^30.
+is checked per cycle, which is far faster than IDs can advance by 2^30. The
+newest processed accept, which decides whether a header waits for its accept,
+is checked the same way in every cycle. An advance in the same cycle wins
+over the clear.
 
 A handle returns to its free list when the event is closed, every accepted
 port has closed, the scheduler has released it, and the walker has finished

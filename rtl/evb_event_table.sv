@@ -38,9 +38,7 @@ module evb_event_table
     input  wake_count_t                      release_count_i,
 
     // Out-of-order places freed by the scheduler
-    // verilator lint_off UNUSEDSIGNAL
     input side_count_t [NumClasses-1:0] out_of_order_freed_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Fragment closes
     input port_mask_t                 close_valid_i,
@@ -120,8 +118,8 @@ module evb_event_table
   handle_t handle_release;
 
   // Watermarks
-  logic [1:0] pull_valid;
-  event_id_t [1:0] pull_id;
+  logic [1:0] seen_valid;
+  event_id_t [1:0] seen_id;
   logic processed_valid;
   event_id_t processed_id;
   logic accepted_valid;
@@ -184,6 +182,7 @@ module evb_event_table
       .accept_count_o      (accept_count_o),
       .admit_ok_i          (admit_ok_i),
       .release_count_i     (release_count_i),
+      .out_of_order_freed_i(out_of_order_freed_i),
       .way_status_i        (way_status),
       .cam_i               (cam),
       .cam_used_i          (cam_used_o),
@@ -202,8 +201,8 @@ module evb_event_table
       .pool_head_i         (pool_head),
       .free_handles_i      (free_handles),
       .class_used_i        (class_used),
-      .pull_valid_o        (pull_valid),
-      .pull_id_o           (pull_id),
+      .seen_valid_o        (seen_valid),
+      .seen_id_o           (seen_id),
       .processed_valid_o   (processed_valid),
       .processed_id_o      (processed_id),
       .accepted_valid_o    (accepted_valid),
@@ -314,14 +313,14 @@ module evb_event_table
   );
 
   evb_watermarks #(
-      .NumPulls(2),
+      .NumSeen(2),
       .NumWatermarkSources(NumCommitSlots + 1)
   ) u_watermarks (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (run_start_i),
-      .pull_valid_i      (pull_valid),
-      .pull_id_i         (pull_id),
+      .seen_valid_i      (seen_valid),
+      .seen_id_i         (seen_id),
       .processed_valid_i (processed_valid),
       .processed_id_i    (processed_id),
       .accepted_valid_i  (accepted_valid),
@@ -391,7 +390,8 @@ module evb_event_table
 
   // Late closes and refused accepts wait for a cycle without a header statistic
   assign stat_slot_free = !(lane_stat.late || lane_stat.orphan || lane_stat.duplicate ||
-                            lane_stat.refused);
+                            lane_stat.refused || lane_stat.out_of_order_open ||
+                            lane_stat.out_of_order_full);
 
   always_comb begin
     emit_late = 1'b0;
@@ -447,12 +447,12 @@ module evb_event_table
     stat_o.timed_out_cls = timed_out_cls;
   end
 
-  // Release of a handle or a table way
+  // Release of a handle, a table way or an out-of-order place
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= handle_release_valid || (retire_valid != '0);
+      release_q <= handle_release_valid || (retire_valid != '0) || (out_of_order_freed_i != '0);
     end
   end
 

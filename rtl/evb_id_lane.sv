@@ -18,9 +18,10 @@
 //
 // The header lane runs one cycle behind the accept lane, so an accept and a
 // header of one ID that arrive together are decided accept first. Way state,
-// CAM, handle state and watermarks change at the end of the decide cycle, so
-// the next decide sees them without a bypass. Only the opening lane of the
-// mode writes rows.
+// CAM, watermarks and out-of-order places change at the end of the decide
+// cycle, so the next decide sees them without a bypass. The handle state takes
+// an open or join one cycle later and bypasses it into the next decide. Only
+// the opening lane of the mode writes rows.
 
 module evb_id_lane
   import evb_pkg::*;
@@ -50,6 +51,9 @@ module evb_id_lane
     input logic        [NumClasses-1:0] admit_ok_i,
     input wake_count_t                  release_count_i,
 
+    // Out-of-order places freed by the scheduler, per class
+    input side_count_t [NumClasses-1:0] out_of_order_freed_i,
+
     // Way state and CAM
     input  way_row_status_t [      NumSets-1:0] way_status_i,
     input  cam_entry_t      [NumCamEntries-1:0] cam_i,
@@ -75,8 +79,8 @@ module evb_id_lane
     input  logic          [NumClasses-1:0] class_used_i,
 
     // Watermarks
-    output logic      [           1:0] pull_valid_o,
-    output event_id_t [           1:0] pull_id_o,
+    output logic      [           1:0] seen_valid_o,
+    output event_id_t [           1:0] seen_id_o,
     output logic                       processed_valid_o,
     output event_id_t                  processed_id_o,
     output logic                       accepted_valid_o,
@@ -200,6 +204,16 @@ module evb_id_lane
   logic [ClassW:0] handle_reserve;
   logic [ClassW:0] cam_reserve;
   logic admissible;
+
+  // Out-of-order places
+  side_count_t places_free_q;
+  side_count_t [NumClasses-1:0] places_held_q;
+  logic [ClassW:0] place_reserve;
+  logic place_available;
+  logic header_out_of_order;
+  logic out_of_order_open;
+  logic out_of_order_full;
+  logic places_conserved;
 
   // Decisions
   logic header_open;
@@ -501,6 +515,7 @@ module evb_id_lane
   always_comb begin
     handle_reserve = '0;
     cam_reserve = '0;
+    place_reserve = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
       if (class_t'(c) != open_cls && cfg_i.cls[c].lossless &&
           cfg_i.cls[c].expected_enabled != '0) begin
@@ -510,9 +525,15 @@ module evb_id_lane
         if (!cam_class_used_i[c]) begin
           cam_reserve = cam_reserve + 1'b1;
         end
+        if (places_held_q[c] == '0) begin
+          place_reserve = place_reserve + 1'b1;
+        end
       end
     end
   end
+
+  // Keep one out-of-order place for each enabled lossless class
+  assign place_available = places_free_q > side_count_t'(place_reserve);
 
   assign admissible = admit_ok_i[open_cls] && !cfg_i.invalid && pool_head_valid_i &&
       (free_handles_i > handle_count_t'(handle_reserve)) &&
@@ -548,18 +569,24 @@ module evb_id_lane
     class_t    cls;
     event_id_t id;
     event_id_t ahead;
+    event_id_t behind;
     logic      late_by_watermark;
-    logic      late_by_order;
+    logic      late_by_span;
     logic      accept_pending;
     cls = header_4_q.hdr.cls;
     id = header_4_q.hdr.event_id;
 
-    // Take an ID exactly half the range ahead of the watermark as newer,
-    // because this lookup pulls the watermark forward past it
+    // Take an ID exactly half the range ahead of the watermark as newer
     ahead = id - watermark_i[cls].id;
     late_by_watermark = watermark_i[cls].valid &&
         ((ahead == '0) || (ahead[EventIdW-1] && (ahead[EventIdW-2:0] != '0)));
-    late_by_order = cfg_i.cls[cls].id_ordered && newest_open_i[cls].valid &&
+
+    // Older than the newest opened ID: late beyond a quarter of the range, else
+    // out of order for an ID-ordered class
+    behind = newest_open_i[cls].id - id;
+    late_by_span = newest_open_i[cls].valid && !behind[EventIdW-1] && behind[EventIdW-2] &&
+        (behind[EventIdW-3:0] != '0);
+    header_out_of_order = cfg_i.cls[cls].id_ordered && newest_open_i[cls].valid &&
         id_newer(newest_open_i[cls].id, id);
     accept_pending = (!newest_processed_i.valid || id_newer(id, newest_processed_i.id)) &&
         !header_4_q.hdr.wait_expired;
@@ -568,6 +595,8 @@ module evb_id_lane
     header_join = 1'b0;
     header_drop_event = 1'b0;
     header_orphan = 1'b0;
+    out_of_order_open = 1'b0;
+    out_of_order_full = 1'b0;
     response = '{
         port: header_4_q.hdr.port,
         disp: DispDrop,
@@ -608,20 +637,24 @@ module evb_id_lane
         header_orphan   = 1'b1;
         response.reason = DropOrphan;
       end
-    end else if (late_by_order) begin
+    end else if (late_by_span) begin
       response.reason = DropLate;
-    end else if (admissible) begin
+    end else if (admissible && (!header_out_of_order || place_available)) begin
       header_open = 1'b1;
+      out_of_order_open = header_out_of_order;
       response.disp = DispAccept;
       response.handle = pool_head_i;
       response.grant = grant;
       response.truncated = grant_truncated;
-    end else if (cfg_i.cls[cls].lossless) begin
-      response.disp = DispRetry;
-      response.wake_count = release_count_q[WakeDelay-1];
     end else begin
-      header_drop_event = 1'b1;
-      response.reason   = DropRefused;
+      out_of_order_full = header_out_of_order && !place_available;
+      if (cfg_i.cls[cls].lossless) begin
+        response.disp = DispRetry;
+        response.wake_count = release_count_q[WakeDelay-1];
+      end else begin
+        header_drop_event = 1'b1;
+        response.reason   = DropRefused;
+      end
     end
 
     if (!header_valid) begin
@@ -629,6 +662,8 @@ module evb_id_lane
       header_join = 1'b0;
       header_drop_event = 1'b0;
       header_orphan = 1'b0;
+      out_of_order_open = 1'b0;
+      out_of_order_full = 1'b0;
     end
   end
 
@@ -715,8 +750,8 @@ module evb_id_lane
       };
 
   // Watermark requests
-  assign pull_valid_o = {accept_valid, header_valid};
-  assign pull_id_o = {accept_4_q.trig.event_id, header_4_q.hdr.event_id};
+  assign seen_valid_o = {accept_valid, header_valid};
+  assign seen_id_o = {accept_4_q.trig.event_id, header_4_q.hdr.event_id};
   assign processed_valid_o = accept_processed && trigger_mode;
   assign processed_id_o = accept_4_q.trig.event_id;
   assign accepted_valid_o = accept_open;
@@ -745,6 +780,24 @@ module evb_id_lane
       };
       row_history_1_q <= row_write_q;
       row_history_2_q <= row_history_1_q;
+    end
+  end
+
+  // Take a place at each out-of-order open and get it back when the scheduler frees it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      places_free_q <= side_count_t'(NumSideEntries);
+      places_held_q <= '0;
+    end else begin
+      logic [SideCountW+ClassW-1:0] freed_total;
+      freed_total = '0;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        freed_total = freed_total + (SideCountW + ClassW)'(out_of_order_freed_i[c]);
+        places_held_q[c] <= places_held_q[c] - out_of_order_freed_i[c] +
+            side_count_t'(out_of_order_open && open_cls == class_t'(c));
+      end
+      places_free_q <= places_free_q + side_count_t'(freed_total) -
+          side_count_t'(out_of_order_open);
     end
   end
 
@@ -802,7 +855,7 @@ module evb_id_lane
           bcid: open_entry.bcid,
           hint: trigger_mode ? accept_4_q.trig.hint : '0,
           hint_valid: trigger_mode && accept_4_q.trig.hint_valid,
-          out_of_order: 1'b0
+          out_of_order: out_of_order_open
       };
 
       info_write_valid_q <= event_open;
@@ -841,6 +894,8 @@ module evb_id_lane
       stat_q.orphan <= header_orphan;
       stat_q.duplicate <= header_valid && response.reason == DropDuplicate;
       stat_q.refused <= header_drop_event;
+      stat_q.out_of_order_open <= out_of_order_open;
+      stat_q.out_of_order_full <= out_of_order_full;
       stat_q.header_cls <= header_cls;
       stat_q.accept_received <= accept_processed;
       stat_q.accept_rejected <= accept_reject;
@@ -880,6 +935,22 @@ module evb_id_lane
   `EVB_ASSERT(DataModeAcceptsNeverWait, !trigger_mode |-> !accept_wait)
   `EVB_ASSERT(JoinHitsOpen, header_join |-> header_found.hit_open)
   `EVB_ASSERT(JoinTakesEventClass, header_join |-> header_cls == header_found.entry.cls)
+  `EVB_ASSERT(OutOfOrderInDataMode, out_of_order_open |-> !trigger_mode && header_open)
+  `EVB_ASSERT(PlacesBound, places_free_q <= side_count_t'(NumSideEntries))
+  for (genvar c = 0; c < NumClasses; c++) begin : gen_place_checks
+    `EVB_ASSERT(FreedHeld, out_of_order_freed_i[c] <= places_held_q[c])
+  end
+  always_comb begin
+    logic [SideCountW+ClassW-1:0] places_total;
+    places_total = (SideCountW + ClassW)'(places_free_q);
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      places_total = places_total + (SideCountW + ClassW)'(places_held_q[c]);
+    end
+    places_conserved = places_total == (SideCountW + ClassW)'(NumSideEntries);
+  end
+  `EVB_ASSERT(PlacesConserved, places_conserved)
+  `EVB_COVER(OutOfOrderOpen, out_of_order_open)
+  `EVB_COVER(OutOfOrderFull, out_of_order_full)
   `EVB_COVER(AcceptWaits, accept_wait)
   `EVB_COVER(JoinWithOtherClassField, header_join && header_4_q.hdr.cls != header_found.entry.cls)
   `EVB_COVER(HeaderSeesWrite,

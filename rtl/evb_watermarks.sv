@@ -6,16 +6,16 @@ module evb_watermarks
   import evb_pkg::*;
   import evb_table_pkg::*;
 #(
-    parameter int unsigned NumPulls = 2,
+    parameter int unsigned NumSeen = 2,
     parameter int unsigned NumWatermarkSources = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
 
-    // Pull forward by the IDs in the lane
-    input logic      [NumPulls-1:0] pull_valid_i,
-    input event_id_t [NumPulls-1:0] pull_id_i,
+    // IDs decided in the lane
+    input logic      [NumSeen-1:0] seen_valid_i,
+    input event_id_t [NumSeen-1:0] seen_id_i,
 
     // Advances
     input logic                                processed_valid_i,
@@ -36,7 +36,7 @@ module evb_watermarks
     output id_reg_t                  newest_processed_o
 );
 
-  localparam event_id_t Quarter = event_id_t'(1) << (EventIdW - 2);
+  localparam int unsigned CheckW = ClassW > 0 ? ClassW : 1;
 
   id_reg_t [NumClasses-1:0] watermark_d;
   id_reg_t [NumClasses-1:0] watermark_q;
@@ -46,8 +46,9 @@ module evb_watermarks
   id_reg_t [NumClasses-1:0] newest_accepted_q;
   id_reg_t newest_processed_d;
   id_reg_t newest_processed_q;
-  logic pull_valid;
-  event_id_t pull_id;
+  id_reg_t newest_seen_d;
+  id_reg_t newest_seen_q;
+  logic [CheckW-1:0] check_q;
 
   // Newest of the register and the valid candidates, lowest index on a tie
   function automatic id_reg_t newest_of(id_reg_t current, logic [NumWatermarkSources-1:0] valid,
@@ -80,64 +81,57 @@ module evb_watermarks
     return current;
   endfunction
 
-  // Move a register that lags the ID by more than a quarter of the range.
-  // A watermark also moves when it lags by exactly half the range, because
-  // the lane takes that ID as newer than the watermark.
-  function automatic id_reg_t pull(id_reg_t current, logic valid, event_id_t id, logic take_half);
+  // Clear a register that lags the newest ID seen by more than a quarter of the range
+  function automatic id_reg_t clear_stale(id_reg_t current, logic check, id_reg_t newest);
     event_id_t distance;
-    logic      lags;
-    logic      half;
-    distance = id - current.id;
-    lags = !distance[EventIdW-1] && distance[EventIdW-2] && (distance[EventIdW-3:0] != '0);
-    half = distance[EventIdW-1] && (distance[EventIdW-2:0] == '0);
-    if (valid && current.valid && (lags || (take_half && half))) begin
-      return '{valid: 1'b1, id: id - Quarter};
+    distance = newest.id - current.id;
+    if (check && newest.valid && !distance[EventIdW-1] && distance[EventIdW-2] &&
+        (distance[EventIdW-3:0] != '0)) begin
+      return '0;
     end
     return current;
   endfunction
 
-  // Take one pull per cycle; a skipped one is repeated by the next lookup
+  // Track the newest ID of any header or accept
   always_comb begin
-    pull_valid = 1'b0;
-    pull_id = '0;
-    for (int i = NumPulls - 1; i >= 0; i--) begin
-      if (pull_valid_i[i]) begin
-        pull_valid = 1'b1;
-        pull_id = pull_id_i[i];
-      end
+    newest_seen_d = newest_seen_q;
+    for (int unsigned i = 0; i < NumSeen; i++) begin
+      newest_seen_d = advance(newest_seen_d, seen_valid_i[i], seen_id_i[i]);
     end
   end
 
-  // Apply advances, or the pull where no advance applies
+  // Apply advances, else check one class per cycle for a stale register
   always_comb begin
     logic [NumWatermarkSources-1:0] class_valid;
+    logic check;
     for (int unsigned c = 0; c < NumClasses; c++) begin
+      check = check_q == CheckW'(c);
       for (int unsigned s = 0; s < NumWatermarkSources; s++) begin
         class_valid[s] = closed_valid_i[s] && (closed_cls_i[s] == class_t'(c));
       end
       if (class_valid != '0) begin
         watermark_d[c] = newest_of(watermark_q[c], class_valid, closed_id_i);
       end else begin
-        watermark_d[c] = pull(watermark_q[c], pull_valid, pull_id, 1'b1);
+        watermark_d[c] = clear_stale(watermark_q[c], check, newest_seen_q);
       end
 
       if (opened_valid_i && opened_cls_i == class_t'(c)) begin
         newest_open_d[c] = advance(newest_open_q[c], 1'b1, opened_id_i);
       end else begin
-        newest_open_d[c] = pull(newest_open_q[c], pull_valid, pull_id, 1'b0);
+        newest_open_d[c] = clear_stale(newest_open_q[c], check, newest_seen_q);
       end
 
       if (accepted_valid_i && accepted_cls_i == class_t'(c)) begin
         newest_accepted_d[c] = advance(newest_accepted_q[c], 1'b1, accepted_id_i);
       end else begin
-        newest_accepted_d[c] = pull(newest_accepted_q[c], pull_valid, pull_id, 1'b0);
+        newest_accepted_d[c] = clear_stale(newest_accepted_q[c], check, newest_seen_q);
       end
     end
 
     if (processed_valid_i) begin
       newest_processed_d = advance(newest_processed_q, 1'b1, processed_id_i);
     end else begin
-      newest_processed_d = pull(newest_processed_q, pull_valid, pull_id, 1'b0);
+      newest_processed_d = clear_stale(newest_processed_q, 1'b1, newest_seen_q);
     end
   end
 
@@ -148,16 +142,22 @@ module evb_watermarks
       newest_open_q <= '0;
       newest_accepted_q <= '0;
       newest_processed_q <= '0;
+      newest_seen_q <= '0;
+      check_q <= '0;
     end else if (clear_i) begin
       watermark_q <= '0;
       newest_open_q <= '0;
       newest_accepted_q <= '0;
       newest_processed_q <= '0;
+      newest_seen_q <= '0;
+      check_q <= '0;
     end else begin
       watermark_q <= watermark_d;
       newest_open_q <= newest_open_d;
       newest_accepted_q <= newest_accepted_d;
       newest_processed_q <= newest_processed_d;
+      newest_seen_q <= newest_seen_d;
+      check_q <= check_q == CheckW'(NumClasses - 1) ? '0 : check_q + 1'b1;
     end
   end
 

@@ -44,6 +44,7 @@ module tb_evb_event_table;
   cell_count_t [NumCommitSlots-1:0] unseen_return_cells;
   logic release_pulse;
   wake_count_t release_count;
+  side_count_t [C-1:0] out_of_order_freed;
   port_mask_t close_valid;
   frag_close_t [P-1:0] close;
   logic open_valid;
@@ -91,6 +92,7 @@ module tb_evb_event_table;
       .unseen_return_cells_o (unseen_return_cells),
       .release_o             (release_pulse),
       .release_count_i       (release_count),
+      .out_of_order_freed_i  (out_of_order_freed),
       .close_valid_i         (close_valid),
       .close_i               (close),
       .open_valid_o          (open_valid),
@@ -193,6 +195,18 @@ module tb_evb_event_table;
   model_reg_t newest_open[C];
   model_reg_t newest_accepted[C];
   model_reg_t newest_processed;
+  model_reg_t newest_seen;
+
+  // Out-of-order places, as the lane counts them
+  typedef struct {
+    int at;
+    int cls;
+  } place_free_t;
+
+  int places_free;
+  int places_held[C];
+  place_free_t places_returning[$];
+  bit out_of_order_handle[H];
   int accepts_processed;
   logic [C-1:0] admit_history[int];
 
@@ -214,6 +228,8 @@ module tb_evb_event_table;
   int exp_duplicate[C], got_duplicate[C];
   int exp_refused[C], got_refused[C];
   int exp_accepts[C], got_accepts[C];
+  int exp_out_of_order[C], got_out_of_order[C];
+  int exp_out_of_order_full[C], got_out_of_order_full[C];
   int exp_rejected[C], got_rejected[C];
   int exp_timed_out[C], got_timed_out[C];
   int exp_hold[C], got_hold[C];
@@ -253,22 +269,65 @@ module tb_evb_event_table;
     );
   endfunction
 
-  // Watermarks also move when they lag by exactly half the range
-  function automatic void pull(ref model_reg_t r, input event_id_t id, input bit take_half);
+  // Registers more than a quarter of the range older than the newest ID seen are cleared
+  function automatic void clear_stale(ref model_reg_t r);
     event_id_t d;
-    d = id - r.id;
-    if (r.valid && d > 32'h4000_0000 && (d < 32'h8000_0000 || (take_half && d == 32'h8000_0000))) begin
-      r.id = id - 32'h4000_0000;
+    d = newest_seen.id - r.id;
+    if (r.valid && newest_seen.valid && d > 32'h4000_0000 && d < 32'h8000_0000) r.valid = 1'b0;
+  endfunction
+
+  function automatic void see_id(event_id_t id);
+    if (!newest_seen.valid || newer(id, newest_seen.id)) newest_seen = '{valid: 1'b1, id: id};
+    for (int c = 0; c < C; c++) begin
+      clear_stale(watermark[c]);
+      clear_stale(newest_open[c]);
+      clear_stale(newest_accepted[c]);
+    end
+    clear_stale(newest_processed);
+  endfunction
+
+  // Places returned by the scheduler before the decide cycle
+  function automatic void return_places(int at);
+    while (places_returning.size() > 0 && places_returning[0].at < at) begin
+      places_free++;
+      places_held[places_returning[0].cls]--;
+      void'(places_returning.pop_front());
     end
   endfunction
 
-  function automatic void pull_all(event_id_t id);
-    for (int c = 0; c < C; c++) begin
-      pull(watermark[c], id, 1'b1);
-      pull(newest_open[c], id, 1'b0);
-      pull(newest_accepted[c], id, 1'b0);
+  // A class may take a place while the free ones outnumber the lossless classes holding none
+  function automatic bit place_available(int c);
+    int reserve;
+    reserve = 0;
+    for (int d = 0; d < C; d++) begin
+      if (d != c && enabled_lossless(d) && places_held[d] == 0) reserve++;
     end
-    pull(newest_processed, id, 1'b0);
+    return places_free > reserve;
+  endfunction
+
+  // The same, counting the places returned before a later cycle, without taking them
+  function automatic bit place_available_at(int c, int at);
+    int free;
+    int held[C];
+    int reserve;
+    free = places_free;
+    held = places_held;
+    foreach (places_returning[i]) begin
+      if (places_returning[i].at < at) begin
+        free++;
+        held[places_returning[i].cls]--;
+      end
+    end
+    reserve = 0;
+    for (int d = 0; d < C; d++) begin
+      if (d != c && enabled_lossless(d) && held[d] == 0) reserve++;
+    end
+    return free > reserve;
+  endfunction
+
+  function automatic bit out_of_order(int c, event_id_t id);
+    return cfg.mode == ModeData && cfg.cls[c].id_ordered && newest_open[c].valid &&
+        newer(newest_open[c].id, id);
   endfunction
 
   function automatic void advance(ref model_reg_t r, input event_id_t id);
@@ -438,14 +497,14 @@ module tb_evb_event_table;
 
   // Expected open record, checked against the open output of the same cycle
   function automatic void check_open(int h, int c, event_id_t id, bcid_t bcid, logic hint_valid,
-                                     dest_t hint);
+                                     dest_t hint, logic late_open = 1'b0);
     if (!open_valid) begin
       fail($sformatf("open of id %h missing", id));
       return;
     end
     if (open_rec.handle != handle_t'(h) || open_rec.event_id != id || open_rec.cls != class_t'(c)
         || open_rec.bcid != bcid || open_rec.hint_valid != hint_valid ||
-        (hint_valid && open_rec.hint != hint)) begin
+        (hint_valid && open_rec.hint != hint) || open_rec.out_of_order != late_open) begin
       fail($sformatf("open record mismatch for id %h", id));
     end
   endfunction
@@ -552,11 +611,13 @@ module tb_evb_event_table;
     int tomb_cls;
     bit low, high;
     bit ok;
+    bit late_open;
     string what;
     req = item.req;
     c   = req.cls;
     set = int'(req.event_id % S);
-    pull_all(req.event_id);
+    see_id(req.event_id);
+    return_places(at);
 
     tomb_certain  = 1'b0;
     tomb_possible = 1'b0;
@@ -660,7 +721,9 @@ module tb_evb_event_table;
       end
     end
 
-    if (watermark[c].valid && !newer(req.event_id, watermark[c].id)) begin
+    // Late when the watermark is the same ID or newer, so not at exactly half the range
+    if (watermark[c].valid &&
+        (req.event_id == watermark[c].id || newer(watermark[c].id, req.event_id))) begin
       if (!(got.disp == DispDrop && got.reason == DropLate))
         fail({what, ": expected late by watermark"});
       else exp_late[c]++;
@@ -693,18 +756,30 @@ module tb_evb_event_table;
       return;
     end
 
-    if (cfg.cls[c].id_ordered && newest_open[c].valid && newer(
-            newest_open[c].id, req.event_id
-        )) begin
+    // More than a quarter of the range older than the newest opened ID is late
+    if (newest_open[c].valid && newer(newest_open[c].id, req.event_id) &&
+        event_id_t'(newest_open[c].id - req.event_id) > 32'h4000_0000) begin
       if (!(got.disp == DispDrop && got.reason == DropLate))
-        fail({what, ": expected late by order"});
+        fail({what, ": expected late by span"});
       else exp_late[c]++;
       return;
     end
 
+    // An older ID of an ID-ordered class opens out of order while a place is free
+    late_open = out_of_order(c, req.event_id);
     admissible(c, set, at, low, high);
+    if (late_open && !place_available(c)) begin
+      low  = 1'b0;
+      high = 1'b0;
+      exp_out_of_order_full[c]++;
+    end
     if (got.disp == DispAccept) begin
       if (!high) fail({what, ": opened while not admissible"});
+      if (late_open) begin
+        places_free--;
+        places_held[c]++;
+        exp_out_of_order[c]++;
+      end
       if (got.grant != grant || got.truncated != truncated || got.bcid_mismatch) begin
         fail({what, ": open grant mismatch"});
       end
@@ -716,7 +791,8 @@ module tb_evb_event_table;
       exp_granted[c] += grant;
       exp_share_return[c] += share - grant;
       advance(newest_open[c], req.event_id);
-      check_open(h, c, req.event_id, req.bcid, 1'b0, '0);
+      out_of_order_handle[h] = late_open;
+      check_open(h, c, req.event_id, req.bcid, 1'b0, '0, late_open);
     end else if (got.disp == DispRetry && cfg.cls[c].lossless) begin
       if (low) fail({what, ": retried while admissible"});
       if (got.wake_on_accept) fail({what, ": retry should wake on release"});
@@ -740,7 +816,7 @@ module tb_evb_event_table;
     c = word.cls;
     set = int'(word.event_id % S);
     what = $sformatf("accept id %h cls %0d", word.event_id, c);
-    pull_all(word.event_id);
+    see_id(word.event_id);
     accepts_processed++;
     exp_accepts[c]++;
     if (cfg.mode == ModeData) begin
@@ -772,6 +848,7 @@ module tb_evb_event_table;
       if (open_valid) begin
         if (!high) fail({what, ": opened while not admissible"});
         open_handle(open_rec.handle, c, word.event_id, word.bcid, at);
+        out_of_order_handle[open_rec.handle] = 1'b0;
         check_open(open_rec.handle, c, word.event_id, word.bcid, word.hint_valid, word.hint);
         advance(newest_accepted[c], word.event_id);
       end else if (!cfg.cls[c].lossless) begin
@@ -920,7 +997,12 @@ module tb_evb_event_table;
       newest_accepted[c] = '{default: 0};
     end
     newest_processed  = '{default: 0};
+    newest_seen = '{default: 0};
     accepts_processed = 0;
+    places_free = NumSideEntries;
+    places_returning.delete();
+    for (int c = 0; c < C; c++) places_held[c] = 0;
+    for (int h = 0; h < H; h++) out_of_order_handle[h] = 1'b0;
   endtask
 
   // Configuration with the derived fields
@@ -1006,6 +1088,7 @@ module tb_evb_event_table;
       newest_accepted[c] = '{default: 0};
     end
     newest_processed = '{default: 0};
+    newest_seen = '{default: 0};
   endfunction
 
   task automatic wait_cycles(int n);
@@ -1212,6 +1295,8 @@ module tb_evb_event_table;
     if (stat.orphan) got_orphan[stat.header_cls]++;
     if (stat.duplicate) got_duplicate[stat.header_cls]++;
     if (stat.refused) got_refused[stat.header_cls]++;
+    if (stat.out_of_order_open) got_out_of_order[stat.header_cls]++;
+    if (stat.out_of_order_full) got_out_of_order_full[stat.header_cls]++;
     if (stat.accept_received) got_accepts[stat.accept_cls]++;
     if (stat.accept_rejected) got_rejected[stat.accept_cls]++;
     for (int slot = 0; slot < NumCommitSlots; slot++) begin
@@ -1247,6 +1332,7 @@ module tb_evb_event_table;
   task automatic drive();
     int commits;
     hdr_valid <= 1'b0;
+    out_of_order_freed <= '0;
     close_valid <= '0;
     commit_valid <= '0;
     sched_release_valid <= 1'b0;
@@ -1282,6 +1368,9 @@ module tb_evb_event_table;
         if (!wake && !r.rsp.wake_on_accept) begin
           bit low, high;
           admissible(r.req.cls, int'(r.req.event_id % S), cycle, low, high);
+          if (out_of_order(r.req.cls, r.req.event_id) && !place_available_at(r.req.cls, cycle)) begin
+            low = 1'b0;
+          end
           retries[i].stuck = low ? r.stuck + 1 : 0;
           if (retries[i].stuck > resend_limit) begin
             fail($sformatf("retried header id %h missed its wake-up", r.req.event_id));
@@ -1372,6 +1461,20 @@ module tb_evb_event_table;
     end
     sched_release_valid  <= driven_sched_valid;
     sched_release_handle <= driven_sched_handle;
+
+    // The scheduler frees an out-of-order place by the release of its event at the latest
+    begin
+      side_count_t [C-1:0] freed;
+      freed = '0;
+      if (driven_sched_valid && out_of_order_handle[driven_sched_handle]) begin
+        int c;
+        c = mh[driven_sched_handle].cls;
+        freed[c] = 1'b1;
+        out_of_order_handle[driven_sched_handle] = 1'b0;
+        places_returning.push_back('{at: cycle, cls: c});
+      end
+      out_of_order_freed <= freed;
+    end
     foreach (walk_jobs[i]) begin
       if (walk_jobs[i].due <= cycle) begin
         driven_walk_done_valid  = 1'b1;
@@ -1405,7 +1508,7 @@ module tb_evb_event_table;
 
   // Compare the totals kept by the model and seen at the outputs
   task automatic check_totals();
-    int sum[8];
+    int sum[10];
     int exp_late_total;
     sum = '{default: 0};
     exp_late_total = late_either;
@@ -1418,11 +1521,14 @@ module tb_evb_event_table;
       sum[5] += got_accepts[c];
       sum[6] += got_rejected[c];
       sum[7] += got_timed_out[c];
+      sum[8] += got_out_of_order[c];
+      sum[9] += got_out_of_order_full[c];
     end
     $display(
         "totals: %0d responses, %0d opened, %0d late, %0d orphans, %0d duplicates, %0d refused, %0d accepts, %0d rejected, %0d timed out, %0d error records",
         responses, sum[0], sum[1], sum[2], sum[3], sum[4], sum[5], sum[6], sum[7],
         got_errors.size());
+    $display("totals: %0d out-of-order opens, %0d refused for a place", sum[8], sum[9]);
     for (int c = 0; c < C; c++) begin
       if (exp_opened[c] != got_opened[c])
         fail($sformatf("class %0d opened %0d, expected %0d", c, got_opened[c], exp_opened[c]));
@@ -1443,6 +1549,14 @@ module tb_evb_event_table;
              "class %0d duplicates %0d, expected %0d", c, got_duplicate[c], exp_duplicate[c]));
       if (exp_refused[c] != got_refused[c])
         fail($sformatf("class %0d refused %0d, expected %0d", c, got_refused[c], exp_refused[c]));
+      if (exp_out_of_order[c] != got_out_of_order[c])
+        fail($sformatf(
+             "class %0d out-of-order opens %0d, expected %0d", c, got_out_of_order[c],
+             exp_out_of_order[c]));
+      if (exp_out_of_order_full[c] != got_out_of_order_full[c])
+        fail($sformatf(
+             "class %0d out-of-order refusals %0d, expected %0d", c, got_out_of_order_full[c],
+             exp_out_of_order_full[c]));
       if (exp_accepts[c] != got_accepts[c])
         fail($sformatf("class %0d accepts %0d, expected %0d", c, got_accepts[c], exp_accepts[c]));
       if (exp_rejected[c] != got_rejected[c])
@@ -1528,6 +1642,7 @@ module tb_evb_event_table;
     admit_ok = '1;
     run_start = 1'b0;
     release_count = '0;
+    out_of_order_freed = '0;
     hdr_valid = 1'b0;
     hdr = '0;
     trig_valid = 1'b0;

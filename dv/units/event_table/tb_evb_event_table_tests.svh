@@ -167,12 +167,12 @@ task automatic test_late();
   wait_cycles(8);
   expect_rsp(1, DispDrop, DropLate);
 
-  $display("late: ID-ordered class refuses to open an older event");
+  $display("late: ID-ordered class opens an older event out of order");
   send_header(0, 32'd70, 1, 16);
   wait_cycles(8);
   send_header(0, 32'd65, 1, 16);
   wait_cycles(8);
-  expect_rsp(0, DispDrop, DropLate);
+  expect_rsp(0, DispAccept);
 
   $display("late: lossy class drops the whole event at open");
   admit_next = 4'b1011;
@@ -184,7 +184,7 @@ task automatic test_late();
   wait_cycles(8);
   expect_rsp(3, DispDrop, DropRefused);
 
-  $display("late: watermark pulled forward across a large ID jump");
+  $display("late: an ID more than a quarter of the range behind the newest opened ID");
   send_header(0, 32'h6000_0032, 0, 16);
   wait_cycles(8);
   expect_rsp(0, DispAccept);
@@ -204,6 +204,17 @@ task automatic test_late();
     wait_cycles(8);
     expect_rsp(p, DispAccept);
   end
+
+  $display("late: a watermark a quarter of the range behind the newest ID is cleared");
+  send_header(0, 32'h7000_0000, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  send_header(1, 32'hB000_0000, 0, 16);
+  wait_cycles(8);
+  expect_rsp(1, DispAccept);
+  send_header(2, 32'hC800_0000, 2, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispAccept);
 
   $display("late: start of run clears watermarks and tombstones");
   drain();
@@ -397,6 +408,124 @@ task automatic test_random(int operations);
   admit_next = '1;
 endtask
 
+// Handle of the open event with an ID
+function automatic int handle_of(event_id_t id);
+  if (!open_events.exists(key_of(id))) begin
+    fail($sformatf("no open event with id %h", id));
+    return 0;
+  end
+  return open_events[key_of(id)];
+endfunction
+
+// Out-of-order opens, running out of places, and the return of a place
+task automatic test_out_of_order();
+  int h;
+  $display("out_of_order: an older ID of an ID-ordered class opens out of order");
+  set_config(ModeData, 4'b0001, 4'b0011, '0, 2);
+  send_header(0, 32'd100, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  send_header(0, 32'd90, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+
+  $display("out_of_order: a lossless class takes every place, then is answered retry");
+  for (int i = 1; i < NumSideEntries; i++) begin
+    send_header(0, 32'd90 - event_id_t'(i), 0, 16);
+    wait_cycles(8);
+    expect_rsp(0, DispAccept);
+  end
+  send_header(1, 32'd95, 0, 16);
+  wait_cycles(8);
+  expect_rsp(1, DispRetry);
+
+  // Close the oldest, so that the watermark stays below the retried ID
+  $display("out_of_order: a returned place wakes the retried port, which opens");
+  h = handle_of(32'd90 - event_id_t'(NumSideEntries - 1));
+  commit_handle(h, 1'b1);
+  wait_cycles(60);
+  expect_rsp(1, DispAccept);
+  if (!open_events.exists(key_of(32'd95))) fail("retried out-of-order header did not open");
+
+  $display("out_of_order: a lossy class without a place drops the whole event");
+  send_header(2, 32'd300, 1, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispAccept);
+  send_header(2, 32'd290, 1, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispDrop, DropRefused);
+  send_header(3, 32'd290, 1, 16);
+  wait_cycles(8);
+  expect_rsp(3, DispDrop, DropRefused);
+  close_all();
+  drain();
+
+  // Leave the last free place to the lossless class, which holds none
+  $display("out_of_order: a lossy class leaves the last place to a lossless class");
+  send_header(2, 32'd1000, 1, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispAccept);
+  for (int i = 1; i < NumSideEntries; i++) begin
+    send_header(2, 32'd1000 - event_id_t'(i), 1, 16);
+    wait_cycles(8);
+    expect_rsp(2, DispAccept);
+  end
+  send_header(2, 32'd900, 1, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispDrop, DropRefused);
+  send_header(0, 32'd2000, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  send_header(0, 32'd1999, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  close_all();
+  drain();
+
+  $display("out_of_order: the first open after a run start is in order");
+  run_start_pulse();
+  send_header(0, 32'd10, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  close_all();
+  drain();
+endtask
+
+// Out-of-order opens across the wrap of the 32-bit ID
+task automatic test_out_of_order_wrap();
+  int h;
+  $display("out_of_order_wrap: IDs on both sides of zero");
+  set_config(ModeData, 4'b0000, 4'b0001, '0, 2);
+  send_header(0, 32'h0000_0005, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  send_header(0, 32'hFFFF_FFF0, 0, 16);
+  wait_cycles(8);
+  expect_rsp(0, DispAccept);
+  send_header(1, 32'h0000_0009, 0, 16);
+  wait_cycles(8);
+  expect_rsp(1, DispAccept);
+  send_header(1, 32'hFFFF_FFFE, 0, 16);
+  wait_cycles(8);
+  expect_rsp(1, DispAccept);
+
+  $display("out_of_order_wrap: the watermark past zero makes older IDs late");
+  h = handle_of(32'hFFFF_FFFE);
+  commit_handle(h, 1'b1);
+  wait_cycles(40);
+  send_header(2, 32'hFFFF_FFF8, 0, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispDrop, DropLate);
+  send_header(2, 32'h0000_0007, 0, 16);
+  wait_cycles(8);
+  expect_rsp(2, DispAccept);
+  send_header(3, 32'hFFFF_FFF0, 0, 16);
+  wait_cycles(8);
+  expect_rsp(3, DispAccept);
+  close_all();
+  drain();
+endtask
+
 task automatic run_test();
   rst_n = 1'b0;
   wait_cycles(4);
@@ -411,6 +540,8 @@ task automatic run_test();
     "commit_race": test_commit_race();
     "reuse": test_reuse();
     "class_field": test_class_field();
+    "out_of_order": test_out_of_order();
+    "out_of_order_wrap": test_out_of_order_wrap();
     "random": test_random(3000);
     default: fail({"unknown test ", test_name});
   endcase
