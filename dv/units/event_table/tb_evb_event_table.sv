@@ -270,20 +270,20 @@ module tb_evb_event_table;
   endfunction
 
   // Registers more than a quarter of the range older than the newest ID seen are cleared
-  function automatic void clear_stale(ref model_reg_t r);
+  function automatic void clear_stale(ref model_reg_t r, input model_reg_t newest);
     event_id_t d;
-    d = newest_seen.id - r.id;
-    if (r.valid && newest_seen.valid && d > 32'h4000_0000 && d < 32'h8000_0000) r.valid = 1'b0;
+    d = newest.id - r.id;
+    if (r.valid && newest.valid && d > 32'h4000_0000 && d < 32'h8000_0000) r.valid = 1'b0;
   endfunction
 
   function automatic void see_id(event_id_t id);
     if (!newest_seen.valid || newer(id, newest_seen.id)) newest_seen = '{valid: 1'b1, id: id};
     for (int c = 0; c < C; c++) begin
-      clear_stale(watermark[c]);
-      clear_stale(newest_open[c]);
-      clear_stale(newest_accepted[c]);
+      clear_stale(watermark[c], newest_seen);
+      clear_stale(newest_open[c], newest_seen);
+      clear_stale(newest_accepted[c], newest_seen);
     end
-    clear_stale(newest_processed);
+    clear_stale(newest_processed, newest_seen);
   endfunction
 
   // Places returned by the scheduler before the decide cycle
