@@ -362,6 +362,9 @@ int model_get_event(int run, uint32_t id)
     event->data_driven = evb_model.active.mode & 1;
     event->close_lo = NEVER_CYCLE;
     event->close_hi = NEVER_CYCLE;
+    event->sent_first = -1;
+    event->sent_last = -1;
+    event->record_cycle = -1;
     event->dest = -1;
     event->cls = -1;
     event->record_cls = -1;
@@ -386,12 +389,77 @@ long long event_open_lo(const model_event *event)
         for (k = 0; k < event->candidates[port].count; k++) {
             const model_fragment *fragment =
                 &evb_model.fragments[event->candidates[port].items[k]];
-            if (fragment->first_cycle + 2 < earliest) {
-                earliest = fragment->first_cycle + 2;
+            long long lookup = fragment_lookup_lo(fragment);
+
+            if (lookup < earliest) {
+                earliest = lookup;
             }
         }
     }
     return earliest;
+}
+
+/* Earliest lookup of a header: the transfer of its word 2 */
+long long fragment_lookup_lo(const model_fragment *fragment)
+{
+    return fragment->word2_cycle >= 0 ? fragment->word2_cycle : fragment->first_cycle + 2;
+}
+
+/* Input timing reported by the testbench */
+
+void evb_model_fragment_header(int port, long long word2_cycle)
+{
+    if (port >= 0 && port < MAX_PORTS) {
+        evb_model.pending_word2[port] = word2_cycle;
+    }
+}
+
+void evb_model_port_stall(int port, long long first_cycle, long long last_cycle)
+{
+    stall_list *list;
+
+    if (port < 0 || port >= MAX_PORTS || last_cycle < first_cycle) {
+        return;
+    }
+    list = &evb_model.stalls[port];
+    if (list->count + 1 > list->capacity) {
+        int capacity = list->capacity;
+
+        list->first = (long long *)model_grow(list->first, &capacity, list->count + 1,
+                                              sizeof(long long));
+        capacity = list->capacity;
+        list->last = (long long *)model_grow(list->last, &capacity, list->count + 1,
+                                             sizeof(long long));
+        list->capacity = capacity;
+    }
+    list->first[list->count] = first_cycle;
+    list->last[list->count] = last_cycle;
+    list->count++;
+}
+
+void evb_model_record_cycle(long long cycle)
+{
+    evb_model.pending_record_cycle = cycle;
+}
+
+/* Whether a port's tready was low in any cycle from first to last */
+int port_stalled(int port, long long first, long long last)
+{
+    const stall_list *list = &evb_model.stalls[port];
+    int low = 0;
+    int high = list->count;
+
+    /* Find the first run that ends at or after first */
+    while (low < high) {
+        int middle = (low + high) / 2;
+
+        if (list->last[middle] < first) {
+            low = middle + 1;
+        } else {
+            high = middle;
+        }
+    }
+    return low < list->count && list->first[low] <= last;
 }
 
 /* Setup and reset */
@@ -410,6 +478,13 @@ static void free_traffic(void)
             free(evb_model.events[index].candidates[port].items);
         }
     }
+    for (index = 0; index < MAX_PORTS; index++) {
+        free(evb_model.stalls[index].first);
+        free(evb_model.stalls[index].last);
+        evb_model.pending_word2[index] = -1;
+    }
+    memset(evb_model.stalls, 0, sizeof evb_model.stalls);
+    evb_model.pending_record_cycle = -1;
     free(evb_model.fragments);
     free(evb_model.events);
     free(evb_model.buckets);
@@ -522,6 +597,7 @@ void evb_model_accept(long long word, long long cycle)
     event->expected_at_open = class_expected(&evb_model.active, cls);
     event->lossless = class_lossless(&evb_model.active, cls);
     event->forward = class_forward(&evb_model.active, cls);
+    event->id_ordered = class_id_ordered(&evb_model.active, cls);
     event->timeout = evb_model.active.timeout[cls];
 }
 
@@ -581,6 +657,12 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
     fragment->run = evb_model.run;
     fragment->stat_epoch = evb_model.stat_epoch;
     fragment->event = -1;
+    fragment->word2_cycle = evb_model.pending_word2[port];
+    fragment->lookup_held = 1;
+    evb_model.pending_word2[port] = -1;
+    if (fragment->word2_cycle < first_cycle || fragment->word2_cycle > last_cycle) {
+        fragment->word2_cycle = -1;
+    }
 
     /* Drop every fragment of a disabled port */
     if (!((evb_model.active.port_enable >> port) & 1)) {
@@ -642,6 +724,7 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
             event->expected_at_open = class_expected(&evb_model.active, fragment->cls);
             event->lossless = class_lossless(&evb_model.active, fragment->cls);
             event->forward = class_forward(&evb_model.active, fragment->cls);
+            event->id_ordered = class_id_ordered(&evb_model.active, fragment->cls);
             event->timeout = evb_model.active.timeout[fragment->cls];
         }
         fragment->event = event_index;

@@ -35,6 +35,13 @@ void evb_model_accept(long long word, long long cycle);
 void evb_model_fragment_words(int port, const uint32_t *words, int count,
                               long long first_cycle, long long last_cycle);
 
+/* Input timing. The transfer cycle of word 2 of the port's next fragment, a
+ * run of cycles in which the port's tready was low, and the cycle, in
+ * testbench time, in which the next error record was queued. */
+void evb_model_fragment_header(int port, long long word2_cycle);
+void evb_model_port_stall(int port, long long first_cycle, long long last_cycle);
+void evb_model_record_cycle(long long cycle);
+
 /* Output, 8 words per beat, keep[b] is tkeep of beat b. Returns 0 if allowed. */
 int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
                           int beats, long long first_cycle, long long last_cycle);

@@ -42,7 +42,9 @@ enum global_counter {
     GLOBAL_RECORDS_LOST,
     GLOBAL_CFG_REJECTS,
     GLOBAL_TRUNCATED,
-    GLOBAL_ACCEPTS_RECEIVED
+    GLOBAL_ACCEPTS_RECEIVED,
+    GLOBAL_OUT_OF_ORDER_OPENS,
+    GLOBAL_OUT_OF_ORDER_FULL
 };
 
 #define EFFECT_NONE 0
@@ -67,38 +69,6 @@ static int late_by_watermark(const model_fragment *fragment)
         }
         if (id_newer_or_equal(event->id, fragment->id) &&
             event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
-            return 1;
-        }
-    }
-    return 0;
-}
-
-/* In an ID-ordered class a newer event could have opened before the lookup */
-static int late_by_order(const model_fragment *fragment)
-{
-    int index;
-
-    if (!class_id_ordered(&evb_model.active, fragment->cls)) {
-        return 0;
-    }
-    for (index = 0; index < evb_model.event_count; index++) {
-        const model_event *event = &evb_model.events[index];
-        int cls = event->cls;
-
-        if (event->run != fragment->run || !event->data_driven ||
-            !id_newer(event->id, fragment->id)) {
-            continue;
-        }
-        if (cls < 0) {
-            int port;
-
-            for (port = 0; port < MAX_PORTS && cls < 0; port++) {
-                if (event->candidates[port].count) {
-                    cls = evb_model.fragments[event->candidates[port].items[0]].cls;
-                }
-            }
-        }
-        if (cls == fragment->cls && event_open_lo(event) <= fragment->last_cycle + CLOSE_MARGIN) {
             return 1;
         }
     }
@@ -133,7 +103,7 @@ static int classify_unexpected(const model_fragment *fragment)
     if (has_outcome(event) && event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
         possible |= DISP_LATE_LOOKUP;
     }
-    if (late_by_watermark(fragment) || (event->data_driven && late_by_order(fragment))) {
+    if (late_by_watermark(fragment)) {
         possible |= DISP_LATE_LOOKUP;
     }
     if (!has_outcome(event) && !event->lossless && (event->data_driven || event->has_accept)) {
@@ -176,7 +146,7 @@ static int classify_unaccounted(model_fragment *fragment, int fragment_index)
         if (!event->lossless && (event->data_driven || event->has_accept)) {
             possible |= DISP_REFUSED;
         }
-        if (late_by_watermark(fragment) || (event->data_driven && late_by_order(fragment))) {
+        if (late_by_watermark(fragment)) {
             possible |= DISP_LATE_LOOKUP;
         }
     }
@@ -431,6 +401,7 @@ int evb_model_finish(void)
         }
     }
 
+    model_settle_out_of_order();
     evb_model.settled = 1;
     model_compute_stats();
     evb_model.finished_stats = evb_model.stats;
@@ -648,6 +619,10 @@ void model_compute_stats(void)
     }
     add_exact(&table->global[GLOBAL_CFG_REJECTS], evb_model.cfg_rejects);
     add_exact(&table->global[GLOBAL_ACCEPTS_RECEIVED], evb_model.accepts_received);
+    if (evb_model.out_of_order_epoch == evb_model.stat_epoch) {
+        table->global[GLOBAL_OUT_OF_ORDER_OPENS] = evb_model.out_of_order_opens;
+        table->global[GLOBAL_OUT_OF_ORDER_FULL] = evb_model.out_of_order_full;
+    }
     for (index = 0; index < STAT_BUSY_COUNTERS; index++) {
         table->busy[index].lo = 0;
         table->busy[index].hi = NEVER_CYCLE;

@@ -20,6 +20,13 @@
 #define CLOSE_MARGIN 64
 #define ORDER_MARGIN 128
 
+/* A header that was not answered retry opens or joins its event within this
+ * many cycles of the transfer of its word 2 */
+#define OPEN_LATENCY 12
+
+/* Out-of-order events held at once */
+#define OUT_OF_ORDER_PLACES 8
+
 #define NEVER_CYCLE ((long long)1 << 62)
 
 /* Fragment kinds decided at the transfer of tlast */
@@ -83,6 +90,8 @@ typedef struct {
     int truncated;
     long long first_cycle;
     long long last_cycle;
+    long long word2_cycle;
+    int lookup_held;
     uint32_t *payload;
     int event;
     int run;
@@ -136,7 +145,19 @@ typedef struct {
     uint32_t expected_at_open;
     int lossless;
     int forward;
+    int id_ordered;
     uint32_t timeout;
+
+    /* output and record times, for the out-of-order places */
+    long long sent_first;
+    long long sent_last;
+    long long record_cycle;
+
+    /* out-of-order open, worked out at the finish */
+    long long open_lo;
+    long long open_hi;
+    int out_of_order_certain;
+    int out_of_order_possible;
 
     int finished;
 } model_event;
@@ -166,7 +187,16 @@ typedef struct {
     uint32_t words[4];
     int matched;
     int stat_epoch;
+    long long cycle;
 } model_record;
+
+/* Cycles in which a port's tready was low, in time order */
+typedef struct {
+    long long *first;
+    long long *last;
+    int count;
+    int capacity;
+} stall_list;
 
 typedef struct {
     int cls;
@@ -183,7 +213,7 @@ typedef struct {
 
 #define STAT_PORT_COUNTERS 4
 #define STAT_CLASS_COUNTERS 8
-#define STAT_GLOBAL_COUNTERS 8
+#define STAT_GLOBAL_COUNTERS 10
 #define STAT_BUSY_COUNTERS 6
 
 typedef struct {
@@ -224,6 +254,11 @@ typedef struct {
     int newest_accept_valid[NUM_CLASSES];
     uint32_t newest_accept[NUM_CLASSES];
 
+    /* input timing from the testbench */
+    long long pending_word2[MAX_PORTS];
+    stall_list stalls[MAX_PORTS];
+    long long pending_record_cycle;
+
     /* unsupported configuration already reported, per class */
     int unsupported_reported[NUM_CLASSES];
 
@@ -251,6 +286,11 @@ typedef struct {
     int order_valid[NUM_DESTS][NUM_CLASSES];
     uint32_t order_last_id[NUM_DESTS][NUM_CLASSES];
     long long order_max_close_lo[NUM_DESTS][NUM_CLASSES];
+
+    /* out-of-order counters of the last finish */
+    int out_of_order_epoch;
+    count_range out_of_order_opens;
+    count_range out_of_order_full;
 
     /* counters known at the call */
     long long accepts_received;
@@ -293,6 +333,7 @@ uint32_t class_expected(const model_config *config, int cls);
 uint32_t config_dest_enable(const model_config *config);
 int config_invalid(const model_config *config);
 long long event_open_lo(const model_event *event);
+long long fragment_lookup_lo(const model_fragment *fragment);
 void model_run_start(void);
 
 /* evb_model_regs.c */
@@ -306,5 +347,7 @@ int model_match_record(int index);
 
 /* evb_model_finish.c */
 void model_compute_stats(void);
+int port_stalled(int port, long long first, long long last);
+void model_settle_out_of_order(void);
 
 #endif

@@ -275,7 +275,6 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     long long last_member = -1;
     model_event *event;
 
-    (void)last_cycle;
     evb_model.settled = 0;
     evb_model.stats_dirty = 1;
     if (beats < 2) {
@@ -452,6 +451,8 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     event->expected = expected;
     event->partial = partial;
     event->sent_stat_epoch = evb_model.stat_epoch;
+    event->sent_first = first_cycle;
+    event->sent_last = last_cycle;
     for (port = 0; port < MAX_PORTS; port++) {
         model_fragment *fragment;
 
@@ -600,6 +601,7 @@ int model_match_record(int record_index)
     }
 
     event->record_type = type;
+    event->record_cycle = record->cycle;
     if (missing != (class_expected(&evb_model.active, cls) & ~received)) {
         model_mismatch("timeout record of event %u: missing ports 0x%04X, expected 0x%04X", id,
                        missing, class_expected(&evb_model.active, cls) & ~received);
@@ -706,6 +708,8 @@ int evb_model_error_record(int w0, int w1, int w2, int w3)
     record->words[3] = (uint32_t)w3;
     record->matched = 0;
     record->stat_epoch = evb_model.stat_epoch;
+    record->cycle = evb_model.pending_record_cycle;
+    evb_model.pending_record_cycle = -1;
     model_match_record(evb_model.record_count - 1);
     return evb_model.mismatches > before;
 }

@@ -792,6 +792,222 @@ static uint32_t random_length(void)
     return next_random() % 700;
 }
 
+/* Send with the transfer of word 2 reported, as the testbench does */
+static long long send_timed(int port, const fragment *in)
+{
+    long long word2 = cycle + 2;
+
+    evb_model_fragment_header(port, word2);
+    evb_model_fragment_words(port, in->words, in->count, cycle, cycle + in->count - 1);
+    cycle += in->count + 2;
+    return word2;
+}
+
+/* Two ports, one destination and one ID-ordered class */
+static void order_setup(int class_ctrl, int timeout)
+{
+    restart();
+    write_reg(0x100, 0x3);
+    write_reg(0x108, 0x1);
+    write_reg(0x200, class_ctrl);
+    write_reg(0x208, timeout);
+}
+
+static int stat_is(int addr, int want)
+{
+    int value;
+    int exact;
+
+    evb_model_reg_expect(addr, &value, &exact);
+    return exact && value == want && evb_model_check_read(addr, want) == 0;
+}
+
+/* Event of ports 0 and 1, or of one port alone as a partial event */
+static int emit_pair(uint32_t id, const fragment *port0, const fragment *port1, int partial)
+{
+    const fragment *list[NUM_PORTS] = {port0, port1, NULL, NULL};
+
+    encode_event(&out, 0, 0, id, 7, list, 0x3, partial, 32);
+    return emit(0, &out);
+}
+
+static int timeout_record(uint32_t id, uint32_t received, int forwarded)
+{
+    uint32_t missing = 0x3u & ~received;
+
+    evb_model_record_cycle(cycle);
+    return evb_model_error_record((int)((missing << 16) | (forwarded ? 2u : 1u)), (int)id,
+                                  (int)((received << 16) | 7u), (int)cycle);
+}
+
+static fragment order_parts[2][20];
+static fragment newest[2];
+
+/* Port 0 opens event 100 and loses 10 to 17; port 1 sends them */
+static void open_eight(void)
+{
+    uint32_t k;
+
+    make_fragment(&newest[0], 0, 100, 7, 6, 1);
+    make_fragment(&newest[1], 0, 100, 7, 6, 2);
+    send_timed(0, &newest[0]);
+    cycle += 40;
+    for (k = 0; k < 8; k++) {
+        make_fragment(&order_parts[1][k], 0, 10 + k, 7, 4, 20 + k);
+        make_fragment(&order_parts[0][k], 0, 10 + k, 7, 4, 40 + k);
+        send_timed(1, &order_parts[1][k]);
+        cycle += 30;
+    }
+}
+
+static void test_out_of_order(void)
+{
+    int bad = 0;
+    uint32_t k;
+
+    /* A lost fragment makes event 20 open after 21, and it leaves first */
+    order_setup(0x17, 600);
+    make_fragment(&newest[0], 0, 21, 7, 6, 1);
+    make_fragment(&newest[1], 0, 21, 7, 6, 2);
+    make_fragment(&extra, 0, 20, 7, 5, 3);
+    send_timed(0, &newest[0]);
+    cycle += 40;
+    send_timed(1, &extra);
+    cycle += 200;
+    send_timed(1, &newest[1]);
+    cycle += 700;
+    bad |= emit_pair(20, NULL, &extra, 1);
+    bad |= timeout_record(20, 0x2, 1);
+    bad |= emit_pair(21, &newest[0], &newest[1], 0);
+    expect("out-of-order open leaves in ID order", bad == 0);
+    expect("finish after an out-of-order open", evb_model_finish() == 0);
+    expect("OUT_OF_ORDER_OPENS is 1", stat_is(0x5A0, 1));
+    expect("OUT_OF_ORDER_FULL is 0", stat_is(0x5A4, 0));
+    expect("EVENTS_TIMED_OUT of class 0 is 1", stat_is(0x508, 1));
+
+    /* The same fragments dropped as late are reported */
+    order_setup(0x17, 600);
+    send_timed(0, &newest[0]);
+    cycle += 40;
+    send_timed(1, &extra);
+    cycle += 200;
+    send_timed(1, &newest[1]);
+    cycle += 700;
+    bad = emit_pair(21, &newest[0], &newest[1], 0);
+    expect("event 21 alone is allowed when it is sent", bad == 0);
+    expect("event 20 dropped as late after 21 opened is reported", evb_model_finish() != 0);
+
+    /* Event 20 after 21 on the destination breaks ID order */
+    order_setup(0x17, 600);
+    send_timed(0, &newest[0]);
+    cycle += 40;
+    send_timed(1, &extra);
+    cycle += 200;
+    send_timed(1, &newest[1]);
+    cycle += 700;
+    emit_pair(21, &newest[0], &newest[1], 0);
+    expect("out-of-order open sent after the newer event is reported",
+           emit_pair(20, NULL, &extra, 1) != 0);
+
+    /* Steps of a quarter of the ID space towards the wrap open in order */
+    {
+        static const uint32_t ids[] = {0x40000000u, 0x80000000u, 0xC0000000u, 0xFFFFFFFEu,
+                                       0xFFFFFFFFu, 0u, 1u};
+        size_t n;
+
+        order_setup(0x17, 600);
+        bad = 0;
+        for (n = 0; n < sizeof ids / sizeof ids[0]; n++) {
+            make_fragment(&newest[0], 0, ids[n], 7, 3, 5);
+            make_fragment(&newest[1], 0, ids[n], 7, 2, 6);
+            send_timed(0, &newest[0]);
+            send_timed(1, &newest[1]);
+            bad |= emit_pair(ids[n], &newest[0], &newest[1], 0);
+            cycle += 100;
+        }
+        expect("events across the wrap are allowed", bad == 0 && evb_model_finish() == 0);
+        expect("OUT_OF_ORDER_OPENS is 0 across the wrap", stat_is(0x5A0, 0));
+    }
+
+    /* Lossless: eight places taken, the ninth header waits for the first to leave */
+    order_setup(0x17, 600);
+    open_eight();
+    make_fragment(&order_parts[1][8], 0, 18, 7, 4, 28);
+    evb_model_port_stall(1, cycle + 2 + 13, cycle + 900);
+    send_timed(1, &order_parts[1][8]);
+    cycle += 800;
+    bad = 0;
+    for (k = 0; k < 9; k++) {
+        bad |= emit_pair(10 + k, NULL, &order_parts[1][k], 1);
+        bad |= timeout_record(10 + k, 0x2, 1);
+        cycle += 20;
+    }
+    send_timed(1, &newest[1]);
+    bad |= emit_pair(100, &newest[0], &newest[1], 0);
+    expect("lossless ninth open waits and leaves in order", bad == 0);
+    expect("finish after a full lossless set", evb_model_finish() == 0);
+    expect("OUT_OF_ORDER_OPENS is 9", stat_is(0x5A0, 9));
+    expect("OUT_OF_ORDER_FULL of 0 is reported", evb_model_check_read(0x5A4, 0) != 0);
+    expect("OUT_OF_ORDER_FULL of 3 retries is allowed", evb_model_check_read(0x5A4, 3) == 0);
+
+    /* Lossless: a ninth open while eight are held is reported */
+    order_setup(0x17, 600);
+    open_eight();
+    make_fragment(&order_parts[1][8], 0, 18, 7, 4, 28);
+    send_timed(1, &order_parts[1][8]);
+    cycle += 800;
+    for (k = 0; k < 9; k++) {
+        emit_pair(10 + k, NULL, &order_parts[1][k], 1);
+        timeout_record(10 + k, 0x2, 1);
+        cycle += 20;
+    }
+    send_timed(1, &newest[1]);
+    emit_pair(100, &newest[0], &newest[1], 0);
+    expect("ninth out-of-order open is reported", evb_model_finish() != 0);
+
+    /* Lossy: the ninth event is dropped whole, and the lost fragments come later */
+    order_setup(0x06, 60000);
+    open_eight();
+    make_fragment(&order_parts[1][8], 0, 18, 7, 4, 28);
+    make_fragment(&order_parts[0][8], 0, 18, 7, 4, 48);
+    send_timed(1, &order_parts[1][8]);
+    cycle += 200;
+    bad = 0;
+    for (k = 0; k < 9; k++) {
+        send_timed(0, &order_parts[0][k]);
+        cycle += 10;
+    }
+    for (k = 0; k < 8; k++) {
+        bad |= emit_pair(10 + k, &order_parts[0][k], &order_parts[1][k], 0);
+    }
+    send_timed(1, &newest[1]);
+    bad |= emit_pair(100, &newest[0], &newest[1], 0);
+    expect("lossy ninth event dropped whole is allowed", bad == 0);
+    expect("finish after a full lossy set", evb_model_finish() == 0);
+    expect("OUT_OF_ORDER_OPENS is 8", stat_is(0x5A0, 8));
+    expect("OUT_OF_ORDER_FULL is 1", stat_is(0x5A4, 1));
+    expect("FRAGS_DROPPED of port 1 is 1", stat_is(0x414, 1));
+    expect("EVENTS_SENT of class 0 is 9", stat_is(0x504, 9));
+
+    /* Lossy: the ninth event opened while eight are held is reported */
+    order_setup(0x06, 60000);
+    open_eight();
+    send_timed(1, &order_parts[1][8]);
+    cycle += 200;
+    for (k = 0; k < 8; k++) {
+        send_timed(0, &order_parts[0][k]);
+        cycle += 10;
+    }
+    for (k = 0; k < 8; k++) {
+        emit_pair(10 + k, &order_parts[0][k], &order_parts[1][k], 0);
+    }
+    cycle += 60000;
+    timeout_record(18, 0x2, 0);
+    send_timed(1, &newest[1]);
+    emit_pair(100, &newest[0], &newest[1], 0);
+    expect("lossy ninth open while eight are held is reported", evb_model_finish() != 0);
+}
+
 /* Many events with link errors, repeats and truncation, all in order */
 static void test_random(void)
 {
@@ -886,6 +1102,7 @@ int main(void)
     test_unsupported_share();
     test_registers();
     test_shadow_load();
+    test_out_of_order();
     test_random();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;

@@ -19,6 +19,10 @@ import "DPI-C" function void evb_model_accept(input longint word, input longint 
 import "DPI-C" function void evb_model_fragment(input int port, input int words[], input int count,
                                                 input longint first_cycle,
                                                 input longint last_cycle);
+import "DPI-C" function void evb_model_fragment_header(input int port, input longint word2_cycle);
+import "DPI-C" function void evb_model_port_stall(input int port, input longint first_cycle,
+                                                  input longint last_cycle);
+import "DPI-C" function void evb_model_record_cycle(input longint cycle);
 import "DPI-C" function int evb_model_event(input int dest, input int words[], input int keep[],
                                             input int beats, input longint first_cycle,
                                             input longint last_cycle);

@@ -15,6 +15,8 @@ module tb_evb_top;
   localparam int unsigned OpenSlack = 12;
   localparam int unsigned LatencyTarget = 24;
   localparam int unsigned ShortestTimeout = 600;
+  localparam int unsigned NumGlobalStats = 10;
+  localparam int unsigned HeaderWord2 = 2;
 
   // DUT ports
   logic clk;
@@ -147,6 +149,12 @@ module tb_evb_top;
   longint accepts_in;
   longint records_seen;
   longint records_type[16];
+
+  // Compare the out-of-order counters at the end, in the tests of ID order
+  bit stats_out_of_order;
+
+  // Start of the tready-low run of each port, -1 while it is high
+  longint stall_start[NumPorts];
 
   // Watchdog
   longint last_progress;
@@ -493,6 +501,7 @@ module tb_evb_top;
       drained_seen = -1;
       load_due = 1'b0;
       last_progress = cycle;
+      foreach (stall_start[p]) stall_start[p] = -1;
     end else begin
       reset_edges = 0;
       if (edges_since_release < 1000) edges_since_release++;
@@ -598,6 +607,7 @@ module tb_evb_top;
             tb_fail($sformatf("port %0d transferred with no fragment", p));
           end else begin
             if (link.index == 0) link.first_cycle = cycle;
+            if (link.index == HeaderWord2) evb_model_fragment_header(p, cycle);
             link.index++;
             if (frag_tlast[p]) begin
               count = frag.words.size();
@@ -651,6 +661,18 @@ module tb_evb_top;
           if (evt_tlast[d]) begin
             finish_event(d);
             event_beats[d] = 0;
+          end
+        end
+      end
+
+      // Report each run of cycles with tready low to the model
+      if (edges_since_release > 2) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!frag_tready[p] && stall_start[p] < 0) begin
+            stall_start[p] = cycle;
+          end else if (frag_tready[p] && stall_start[p] >= 0) begin
+            evb_model_port_stall(p, stall_start[p], cycle - 1);
+            stall_start[p] = -1;
           end
         end
       end
@@ -866,13 +888,16 @@ module tb_evb_top;
          w2[31:16],
          w3
          ));
+    // The record cycle counts from the first cycle after reset.
+    queued = origin_cycle + longint'(w3);
+    if (queued > seen_cycle) queued = seen_cycle;
+    evb_model_record_cycle(queued);
     status = evb_model_error_record(w0, w1, w2, w3);
     if (status != 0) begin
       tb_fail($sformatf(
               "model refused record %08h %08h %08h %08h: %s", w0, w1, w2, w3, evb_model_message()));
     end
     if (timeout_check_enable && (w0[3:0] == ErrTimeoutDiscarded || w0[3:0] == ErrTimeoutForwarded)) begin
-      // The record cycle counts from the first cycle after reset.
       queued = origin_cycle + longint'(w3);
       if (queued > seen_cycle) begin
         note($sformatf(
@@ -1008,7 +1033,8 @@ module tb_evb_top;
       for (int k = 0; k < 8; k++)
       addresses.push_back(RegClassStatBase + ApbAddrW'(ClassStatStride * c + 4 * k));
     end
-    for (int k = 0; k < 8; k++) addresses.push_back(RegGlobalStatBase + ApbAddrW'(4 * k));
+    for (int k = 0; k < int'(stats_out_of_order ? NumGlobalStats : NumGlobalStats - 2); k++)
+    addresses.push_back(RegGlobalStatBase + ApbAddrW'(4 * k));
     for (int k = 0; k < NumBusyCauses; k++) addresses.push_back(RegBusyTimeBase + ApbAddrW'(4 * k));
     compared = 0;
     foreach (addresses[i]) begin
@@ -1032,6 +1058,16 @@ module tb_evb_top;
     note($sformatf("%0d statistics compared with the model", compared));
   endtask
 
+  // Report the tready-low runs still open
+  function automatic void flush_stalls();
+    foreach (stall_start[p]) begin
+      if (stall_start[p] >= 0) begin
+        evb_model_port_stall(p, stall_start[p], cycle);
+        stall_start[p] = -1;
+      end
+    end
+  endfunction
+
   task automatic finish_test();
     int popped;
     int mismatches;
@@ -1042,6 +1078,7 @@ module tb_evb_top;
     apb_locked = 1'b0;
     do drain_records(popped); while (popped > 0);
     note("drained");
+    flush_stalls();
     mismatches = evb_model_finish();
     if (mismatches != 0) begin
       tb_fail($sformatf("model finish: %0d mismatches, last: %s", mismatches, evb_model_message()));
@@ -1068,6 +1105,7 @@ module tb_evb_top;
   // Test selection
   initial begin : main
     for (int p = 0; p < NumPorts; p++) links[p] = new();
+    foreach (stall_start[p]) stall_start[p] = -1;
     foreach (ready_percent[d]) begin
       ready_percent[d] = 100;
       stall_from[d] = 0;
