@@ -405,6 +405,16 @@ long long fragment_lookup_lo(const model_fragment *fragment)
     return fragment->word2_cycle >= 0 ? fragment->word2_cycle : fragment->first_cycle + 2;
 }
 
+/* Latest lookup of a header. A header whose port kept tready high after its
+ * word 2 was not answered retry, so its lookup ended in time. */
+long long fragment_lookup_hi(const model_fragment *fragment)
+{
+    if (fragment->word2_cycle >= 0 && !fragment->lookup_held) {
+        return fragment->word2_cycle + OPEN_LATENCY;
+    }
+    return fragment->last_cycle + CLOSE_MARGIN;
+}
+
 /* Input timing reported by the testbench */
 
 void evb_model_fragment_header(int port, long long word2_cycle)

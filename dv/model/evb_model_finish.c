@@ -68,7 +68,28 @@ static int late_by_watermark(const model_fragment *fragment)
             continue;
         }
         if (id_newer_or_equal(event->id, fragment->id) &&
-            event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
+            event->close_lo <= fragment_lookup_hi(fragment)) {
+            return 1;
+        }
+    }
+    return 0;
+}
+
+/* An event of the class more than 2^30 newer could have opened before the lookup */
+static int late_by_span(const model_fragment *fragment)
+{
+    int index;
+
+    for (index = 0; index < evb_model.event_count; index++) {
+        const model_event *event = &evb_model.events[index];
+        uint32_t ahead = event->id - fragment->id;
+        int cls = event->sent ? event->cls : event->record_type ? event->record_cls : -1;
+
+        if (event->run != fragment->run || !has_outcome(event) || cls != fragment->cls ||
+            ahead <= 0x40000000u || ahead >= 0x80000000u) {
+            continue;
+        }
+        if (event_open_lo(event) <= fragment_lookup_hi(fragment)) {
             return 1;
         }
     }
@@ -103,7 +124,7 @@ static int classify_unexpected(const model_fragment *fragment)
     if (has_outcome(event) && event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
         possible |= DISP_LATE_LOOKUP;
     }
-    if (late_by_watermark(fragment)) {
+    if (late_by_watermark(fragment) || late_by_span(fragment)) {
         possible |= DISP_LATE_LOOKUP;
     }
     if (!has_outcome(event) && !event->lossless && (event->data_driven || event->has_accept)) {
@@ -135,7 +156,7 @@ static int classify_unaccounted(model_fragment *fragment, int fragment_index)
         if (event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
             possible |= DISP_LATE_LOOKUP | DISP_LATE_CLOSE;
         }
-        if (late_by_watermark(fragment)) {
+        if (late_by_watermark(fragment) || late_by_span(fragment)) {
             possible |= DISP_LATE_LOOKUP;
         }
     } else {
@@ -146,7 +167,7 @@ static int classify_unaccounted(model_fragment *fragment, int fragment_index)
         if (!event->lossless && (event->data_driven || event->has_accept)) {
             possible |= DISP_REFUSED;
         }
-        if (late_by_watermark(fragment)) {
+        if (late_by_watermark(fragment) || late_by_span(fragment)) {
             possible |= DISP_LATE_LOOKUP;
         }
     }
@@ -346,6 +367,7 @@ int evb_model_finish(void)
 
     printf("evb_model: finish after %d fragments, %d events, %d error records\n",
            evb_model.fragment_count, evb_model.event_count, evb_model.record_count);
+    model_mark_lookups();
 
     /* Records that matched nothing when they arrived */
     for (index = 0; index < evb_model.record_count; index++) {

@@ -334,6 +334,7 @@ uint32_t config_dest_enable(const model_config *config);
 int config_invalid(const model_config *config);
 long long event_open_lo(const model_event *event);
 long long fragment_lookup_lo(const model_fragment *fragment);
+long long fragment_lookup_hi(const model_fragment *fragment);
 void model_run_start(void);
 
 /* evb_model_regs.c */
@@ -348,6 +349,7 @@ int model_match_record(int index);
 /* evb_model_finish.c */
 void model_compute_stats(void);
 int port_stalled(int port, long long first, long long last);
+void model_mark_lookups(void);
 void model_settle_out_of_order(void);
 
 #endif

@@ -8,9 +8,8 @@
 #include "evb_model.h"
 #include "evb_model_internal.h"
 
-/* A place of a discarded event is taken as free this many cycles after its
- * timeout record was queued */
-#define DISCARD_MARGIN ORDER_MARGIN
+/* A freed place reaches the lookup within this many cycles */
+#define PLACE_RETURN 16
 
 /* Refusals of a held header have no count the model can bound, so the counter
  * is allowed anything from its lower bound to half its range above it */
@@ -153,36 +152,66 @@ static void fill_entry(order_entry *entry, const model_event *event)
     entry->hold_maybe_lo = entry->lookup_lo;
     entry->hold_maybe_hi = NEVER_CYCLE;
     if (event->sent) {
-        entry->hold_sure_hi = event->sent_first;
-        entry->hold_maybe_hi = event->sent_last + CLOSE_MARGIN;
+        entry->hold_sure_hi = event->sent_first - CLOSE_MARGIN;
+        entry->hold_maybe_hi = event->sent_first + PLACE_RETURN;
     } else if (event->record_type == 1 && event->record_cycle >= 0) {
-        entry->hold_sure_hi = event->record_cycle - CLOSE_MARGIN;
-        entry->hold_maybe_hi = event->record_cycle + DISCARD_MARGIN;
+        entry->hold_sure_hi = event->record_cycle;
     }
 }
 
-/* Places held by other events throughout a window, or at some time in it */
-static int places_held(const order_entry *entries, int count, int self, long long lo,
-                       long long hi, int sure)
+/* Whether another event holds a place throughout a window, or at some time in it */
+static int holds_place(const order_entry *other, long long lo, long long hi, int sure)
 {
+    if (!other->admitted) {
+        return 0;
+    }
+    if (sure) {
+        return other->certain && other->hold_sure_lo < lo && other->hold_sure_hi > hi;
+    }
+    return other->possible && other->hold_maybe_lo <= hi && other->hold_maybe_hi >= lo;
+}
+
+/* Whether a class finds no place for an out-of-order open in a window, for
+ * certain or possibly. A class takes a place only while the free places
+ * outnumber the enabled lossless classes, other than itself, that hold none. */
+static int no_place(const order_entry *entries, int count, int self, long long lo, long long hi,
+                    int sure)
+{
+    int cls = entries[self].cls;
     int held = 0;
+    int holding_sure[NUM_CLASSES] = {0};
+    int holding_maybe[NUM_CLASSES] = {0};
+    int waiting = 0;
     int k;
 
     for (k = 0; k < count; k++) {
         const order_entry *other = &entries[k];
 
-        if (k == self || !other->admitted) {
+        if (k == self) {
             continue;
         }
-        if (sure) {
-            if (other->certain && other->hold_sure_lo < lo && other->hold_sure_hi > hi) {
-                held++;
-            }
-        } else if (other->possible && other->hold_maybe_lo <= hi && other->hold_maybe_hi >= lo) {
+        if (holds_place(other, lo, hi, sure)) {
             held++;
         }
+        if (other->cls >= 0 && holds_place(other, lo, hi, 1)) {
+            holding_sure[other->cls] = 1;
+        }
+        if (other->cls >= 0 && holds_place(other, lo, hi, 0)) {
+            holding_maybe[other->cls] = 1;
+        }
     }
-    return held;
+
+    /* Count the other lossless classes whose kept place stays free */
+    for (k = 0; k < NUM_CLASSES; k++) {
+        if (k == cls || !class_lossless(&evb_model.active, k) ||
+            !class_expected(&evb_model.active, k)) {
+            continue;
+        }
+        if (sure ? !holding_maybe[k] : !holding_sure[k]) {
+            waiting++;
+        }
+    }
+    return OUT_OF_ORDER_PLACES - held <= waiting;
 }
 
 /* Whether the class's newest opened ID was newer than the event when it was
@@ -256,6 +285,21 @@ static int counts_now(const model_event *event)
     return 1;
 }
 
+/* Mark the headers whose port stalled while they were looked up */
+void model_mark_lookups(void)
+{
+    int index;
+
+    for (index = 0; index < evb_model.fragment_count; index++) {
+        model_fragment *fragment = &evb_model.fragments[index];
+
+        if (fragment->word2_cycle >= 0) {
+            fragment->lookup_held = port_stalled(fragment->port, fragment->word2_cycle,
+                                                 fragment->word2_cycle + OPEN_LATENCY + 2);
+        }
+    }
+}
+
 void model_settle_out_of_order(void)
 {
     order_entry *entries;
@@ -267,16 +311,6 @@ void model_settle_out_of_order(void)
     long long full_lo = 0;
     long long full_hi = 0;
     int retried = 0;
-
-    /* Mark the headers whose port stalled while they were looked up */
-    for (index = 0; index < evb_model.fragment_count; index++) {
-        model_fragment *fragment = &evb_model.fragments[index];
-
-        if (fragment->word2_cycle >= 0) {
-            fragment->lookup_held = port_stalled(fragment->port, fragment->word2_cycle,
-                                                 fragment->word2_cycle + OPEN_LATENCY + 2);
-        }
-    }
 
     entries = (order_entry *)calloc((size_t)(evb_model.event_count + 1), sizeof(order_entry));
     for (index = 0; index < evb_model.event_count; index++) {
@@ -329,11 +363,10 @@ void model_settle_out_of_order(void)
 
         /* An open never takes a ninth place */
         if (entry->admitted && entry->certain &&
-            places_held(entries, count, index, entry->lookup_lo, entry->lookup_hi, 1) >=
-                OUT_OF_ORDER_PLACES) {
-            model_mismatch("event %u opened out of order between cycles %lld and %lld, while %d "
-                           "out-of-order events were held",
-                           event->id, entry->lookup_lo, entry->lookup_hi, OUT_OF_ORDER_PLACES);
+            no_place(entries, count, index, entry->lookup_lo, entry->lookup_hi, 1)) {
+            model_mismatch("event %u opened out of order between cycles %lld and %lld, while "
+                           "no out-of-order place was free",
+                           event->id, entry->lookup_lo, entry->lookup_hi);
         }
         if (!counts_now(event)) {
             continue;
@@ -346,8 +379,8 @@ void model_settle_out_of_order(void)
         /* Refusals for a full set at the first lookup */
         newer_open(entries, by_open, count, index, entry->first_lookup_lo, entry->first_lookup_hi,
                    &certain, &possible);
-        if (!possible || places_held(entries, count, index, entry->first_lookup_lo,
-                                     entry->first_lookup_hi, 0) < OUT_OF_ORDER_PLACES) {
+        if (!possible ||
+            !no_place(entries, count, index, entry->first_lookup_lo, entry->first_lookup_hi, 0)) {
             continue;
         }
         if (entry->refused) {
@@ -357,17 +390,16 @@ void model_settle_out_of_order(void)
             /* A held header is refused again at every retry */
             retried = 1;
         }
-        if (certain && places_held(entries, count, index, entry->first_lookup_lo,
-                                   entry->first_lookup_hi, 1) >= OUT_OF_ORDER_PLACES) {
+        if (certain &&
+            no_place(entries, count, index, entry->first_lookup_lo, entry->first_lookup_hi, 1)) {
             if (entry->refused && certain_refusal) {
                 full_lo++;
             } else if (entry->admitted && event->lossless) {
                 full_lo++;
             } else if (entry->admitted) {
                 model_mismatch("lossy event %u opened out of order between cycles %lld and %lld, "
-                               "while %d out-of-order events were held",
-                               event->id, entry->first_lookup_lo, entry->first_lookup_hi,
-                               OUT_OF_ORDER_PLACES);
+                               "while no out-of-order place was free",
+                               event->id, entry->first_lookup_lo, entry->first_lookup_hi);
             }
         }
     }

@@ -803,14 +803,20 @@ static long long send_timed(int port, const fragment *in)
     return word2;
 }
 
-/* Two ports, one destination and one ID-ordered class */
+/* Two ports, one destination and one ID-ordered class, the other classes
+ * without expected ports */
 static void order_setup(int class_ctrl, int timeout)
 {
+    int cls;
+
     restart();
     write_reg(0x100, 0x3);
     write_reg(0x108, 0x1);
     write_reg(0x200, class_ctrl);
     write_reg(0x208, timeout);
+    for (cls = 1; cls < 4; cls++) {
+        write_reg(0x204 + 0x20 * cls, 0);
+    }
 }
 
 static int stat_is(int addr, int want)
@@ -964,6 +970,20 @@ static void test_out_of_order(void)
     send_timed(1, &newest[1]);
     emit_pair(100, &newest[0], &newest[1], 0);
     expect("ninth out-of-order open is reported", evb_model_finish() != 0);
+
+    /* Lossless: an enabled lossless class keeps a place that class 0 cannot take */
+    order_setup(0x17, 600);
+    write_reg(0x224, 0x3);
+    open_eight();
+    cycle += 800;
+    for (k = 0; k < 8; k++) {
+        emit_pair(10 + k, NULL, &order_parts[1][k], 1);
+        timeout_record(10 + k, 0x2, 1);
+        cycle += 20;
+    }
+    send_timed(1, &newest[1]);
+    emit_pair(100, &newest[0], &newest[1], 0);
+    expect("eighth open into the place kept for class 1 is reported", evb_model_finish() != 0);
 
     /* Lossy: the ninth event is dropped whole, and the lost fragments come later */
     order_setup(0x06, 60000);
