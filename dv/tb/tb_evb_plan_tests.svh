@@ -863,3 +863,236 @@ task automatic test_class_field();
     plan_expect_sent(32'(451 + k), 1'b0, 16'h3);
   end
 endtask
+
+// Out-of-order opens of ID-ordered classes
+localparam logic [ApbAddrW-1:0] AddrOutOfOrderOpens = 12'h5A0;
+localparam logic [ApbAddrW-1:0] AddrOutOfOrderFull = 12'h5A4;
+localparam int unsigned OutOfOrderPlaces = 8;
+
+// Random ID-ordered run with fragments lost on several ports
+task automatic test_id_order_loss();
+  localparam int unsigned Timeout = 6000;
+  localparam int unsigned LossPercent = 8;
+  logic [31:0] masks[2];
+  int events;
+  int lead[2];
+  int lost;
+  int cls;
+  int bcid;
+  bit [31:0] event_id;
+  tb_frag frag;
+  logic [31:0] value;
+
+  if (!$value$plusargs("events=%d", events)) events = 160;
+  stats_out_of_order = 1'b1;
+  masks = '{32'h000F, 32'h00F0};
+  lead = '{0, 4};
+  note($sformatf(
+       "%0d events per class, lossless class 0 on ports 0-3, lossy class 1 on ports 4-7", events));
+  cfg_write(RegPortEnable, 32'h00FF);
+  cfg_write(RegDestEnable, 32'h3);
+  set_class(0, class_ctrl(1, 1, PolicyModulo, 1), masks[0], Timeout);
+  set_class(1, class_ctrl(0, 1, PolicyModulo, 0), masks[1], Timeout);
+  set_class(2, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, Timeout, 1);
+  set_class(3, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, Timeout, 1);
+  ready_percent[1] = 60;
+
+  // Let the first port of each class run ahead, and lose fragments on two ports of each
+  lost = 0;
+  for (int e = 0; e < events; e++) begin
+    for (int c = 0; c < 2; c++) begin
+      event_id = 32'((c == 0 ? 1000 : 5000) + e);
+      bcid = random_bcid();
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!masks[c][p]) continue;
+        if ((p == lead[c] || p == lead[c] + 1) && rng.chance(LossPercent)) begin
+          lost++;
+          continue;
+        end
+        frag = plan_fragment(p, event_id, c, bcid, rng.range(0, 32));
+        frag.gap = p == lead[c] ? rng.range(0, 12) : rng.range(0, 60);
+        if (p != lead[c] && rng.chance(3)) frag.gap = rng.range(300, 900);
+      end
+    end
+  end
+  note($sformatf("%0d fragments lost on the links", lost));
+  wait_drained();
+  reg_read(AddrOutOfOrderOpens, value);
+  note($sformatf("OUT_OF_ORDER_OPENS = %0d", value));
+  if (value == 0) tb_fail("the run made no out-of-order open");
+endtask
+
+// Out-of-order opens across the 32-bit wrap of the event ID
+task automatic test_id_order_wrap_loss();
+  localparam int unsigned Timeout = 2000;
+  bit [31:0] steps[3];
+  bit [31:0] lost_ids[4];
+  bit [31:0] newest;
+  logic [15:0] ports;
+  longint start;
+  tb_frag frag;
+
+  stats_out_of_order = 1'b1;
+  ports = 16'hF;
+  note("four ports, port 0 loses events 0xFFFFFFFE to 0x1 and opens 0x2 first");
+  cfg_write(RegPortEnable, 32'hF);
+  cfg_write(RegDestEnable, 32'h1);
+  set_class(0, class_ctrl(1, 1, PolicyModulo, 1), 32'hF, Timeout);
+
+  // Step the watermark towards the wrap
+  steps = '{32'h4000_0000, 32'h8000_0000, 32'hC000_0000};
+  foreach (steps[i]) plan_event(steps[i], 0, 32'hF, 0, 4, random_bcid());
+  wait_drained();
+
+  // Open 0x2 from port 0, then send the older events from the other ports
+  lost_ids = '{32'hFFFF_FFFE, 32'hFFFF_FFFF, 32'h0, 32'h1};
+  newest = 32'h2;
+  start = cycle + 100;
+  frag = plan_fragment(0, newest, 0, 2, 8);
+  frag.not_before = start;
+  for (int p = 1; p < 4; p++) begin
+    foreach (lost_ids[i]) begin
+      frag = plan_fragment(p, lost_ids[i], 0, i, rng.range(0, 16));
+      frag.not_before = start + 200;
+    end
+    frag = plan_fragment(p, newest, 0, 2, 8);
+  end
+  for (int e = 3; e < 7; e++) plan_event(32'(e), 0, 32'hF, 0, 16, random_bcid());
+  wait_drained();
+
+  // Check that the older events leave first, without port 0, in ID order
+  foreach (lost_ids[i]) begin
+    expect_sent(lost_ids[i], 1'b1, ports & ~16'h1);
+    if (i > 0 && emitted_serial.exists(lost_ids[i]) && emitted_serial.exists(lost_ids[i-1]) &&
+        emitted_serial[lost_ids[i]] < emitted_serial[lost_ids[i-1]]) begin
+      tb_fail($sformatf("event 0x%08h was sent before 0x%08h", lost_ids[i], lost_ids[i-1]));
+    end
+    if (emitted_serial.exists(lost_ids[i]) && emitted_serial.exists(newest) &&
+        emitted_serial[lost_ids[i]] > emitted_serial[newest]) begin
+      tb_fail($sformatf("event 0x%08h was sent after 0x%08h", lost_ids[i], newest));
+    end
+  end
+  for (int e = 2; e < 7; e++) expect_sent(32'(e), 1'b0, ports);
+endtask
+
+// Ports 0 and 1 only, with class 0 alone so that it can take every place
+task automatic plan_out_of_order_setup(logic [31:0] ctrl, int timeout);
+  cfg_write(RegPortEnable, 32'h3);
+  cfg_write(RegDestEnable, 32'h1);
+  set_class(0, ctrl, 32'h3, timeout);
+  for (int c = 1; c < NumClasses; c++) set_class(c, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, timeout);
+endtask
+
+// Port 0 opens event 100 and loses 10 to 18, port 1 sends them
+task automatic plan_out_of_order_set(longint start, bit [31:0] newest, output longint ninth);
+  tb_frag frag;
+  frag = plan_fragment(0, newest, 0, 1, 6);
+  frag.not_before = start;
+  for (int k = 0; k <= int'(OutOfOrderPlaces); k++) begin
+    frag = plan_fragment(1, 32'(10 + k), 0, 1, 4);
+    frag.not_before = start + 100;
+    frag.gap = 30;
+  end
+  ninth = 10 + OutOfOrderPlaces;
+endtask
+
+// Lossless class: the ninth out-of-order open waits until a place is freed
+task automatic test_id_order_full_lossless();
+  localparam int unsigned Timeout = 2000;
+  localparam int unsigned WakeBound = 600;
+  bit [31:0] newest;
+  longint start;
+  longint ninth;
+  longint resumed;
+  longint freed;
+  longint deadline;
+  tb_frag frag;
+  logic [31:0] value;
+
+  stats_out_of_order = 1'b1;
+  newest = 32'd100;
+  note("lossless class, eight out-of-order events held, port 1 waits with the ninth");
+  plan_out_of_order_setup(class_ctrl(1, 1, PolicyModulo, 1), Timeout);
+  start = cycle + 100;
+  plan_out_of_order_set(start, newest, ninth);
+  frag = plan_fragment(1, newest, 0, 1, 6);
+  frag.gap = 30;
+
+  // Check that port 1 is held while the eight wait for their timeout
+  wait_cycles(int'(Timeout) / 2 + 200);
+  if (frag_tready[1]) tb_fail("port 1 takes words while its ninth out-of-order header waits");
+  if (links[1].current == frag && links[1].index > 0)
+    tb_fail("port 1 sent event 100 while its ninth out-of-order event was refused");
+  else note("port 1 is held with its ninth out-of-order header");
+
+  // Wait for port 1 to move on to event 100
+  wait_active = 1'b1;
+  while (!(links[1].current == frag && links[1].index > 0) && !links[1].idle()) @(posedge clk);
+  resumed = links[1].first_cycle;
+  wait_active = 1'b0;
+  wait_drained();
+
+  // Check the wake against the first place that was freed, which no event
+  // can free before the deadline of event 10
+  if (!emitted_cycle.exists(32'd10)) begin
+    tb_fail("event 10 was not sent");
+  end else begin
+    freed = emitted_cycle[32'd10];
+    deadline = evb_model_event_deadline(32'd10, 0);
+    note($sformatf(
+         "event 10 deadline %0d, left at cycle %0d, port 1 sent event 100 from cycle %0d",
+         deadline,
+         freed,
+         resumed
+         ));
+    if (resumed < deadline) tb_fail("port 1 went on before an out-of-order place could free");
+    if (resumed > freed + WakeBound)
+      tb_fail($sformatf("port 1 waited %0d cycles after a place was freed", resumed - freed));
+  end
+  for (int k = 0; k <= int'(OutOfOrderPlaces); k++) expect_sent(32'(10 + k), 1'b1, 16'h2);
+  expect_sent(newest, 1'b0, 16'h3);
+  for (int k = 1; k <= int'(OutOfOrderPlaces); k++) begin
+    if (emitted_serial.exists(32'(10 + k)) && emitted_serial.exists(32'(9 + k)) &&
+        emitted_serial[32'(10 + k)] < emitted_serial[32'(9 + k)])
+      tb_fail($sformatf("event %0d was sent before event %0d", 10 + k, 9 + k));
+  end
+  read_port_stat(1, PortStatDropped, value);
+  if (value != 0) tb_fail($sformatf("port 1 dropped %0d fragments", value));
+  reg_read(AddrOutOfOrderFull, value);
+  note($sformatf("OUT_OF_ORDER_FULL = %0d", value));
+endtask
+
+// Lossy class: the ninth out-of-order event is dropped whole
+task automatic test_id_order_full_lossy();
+  localparam int unsigned Late = 3000;
+  bit [31:0] newest;
+  longint start;
+  longint ninth;
+  tb_frag frag;
+  logic [31:0] value;
+
+  stats_out_of_order = 1'b1;
+  newest = 32'd100;
+  note("lossy class, eight out-of-order events held, the ninth is dropped");
+  plan_out_of_order_setup(class_ctrl(0, 1, PolicyModulo, 0), 60_000);
+  start = cycle + 100;
+  plan_out_of_order_set(start, newest, ninth);
+
+  // Send the fragments port 0 lost once the ninth has been refused
+  for (int k = 0; k <= int'(OutOfOrderPlaces); k++) begin
+    frag = plan_fragment(0, 32'(10 + k), 0, 1, 4);
+    frag.not_before = start + Late;
+  end
+  frag = plan_fragment(1, newest, 0, 1, 6);
+  frag.not_before = start + 2 * Late;
+  wait_drained();
+
+  // Check that the eight complete in order and the ninth is not sent
+  for (int k = 0; k < int'(OutOfOrderPlaces); k++) expect_sent(32'(10 + k), 1'b0, 16'h3);
+  if (emitted.exists(32'(ninth))) tb_fail($sformatf("event %0d was sent", ninth));
+  expect_sent(newest, 1'b0, 16'h3);
+  read_class_stat(0, ClassStatRefused, value);
+  if (value != 1) tb_fail($sformatf("EVENTS_REFUSED of class 0 reads %0d, expected 1", value));
+  reg_read(AddrOutOfOrderFull, value);
+  if (value != 1) tb_fail($sformatf("OUT_OF_ORDER_FULL reads %0d, expected 1", value));
+endtask

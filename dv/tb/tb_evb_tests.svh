@@ -1008,6 +1008,7 @@ task automatic test_id_order_lost();
   logic [15:0] all;
 
   all = 16'(AllPorts);
+  stats_out_of_order = 1'b1;
   note("ID-ordered data-driven class, port 0 loses event 10");
   set_class(0, class_ctrl(1, 1, PolicyModulo, 1), AllPorts, Timeout);
   cfg_write(RegDestEnable, 32'h1);

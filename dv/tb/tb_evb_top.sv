@@ -1195,6 +1195,10 @@ module tb_evb_top;
       "timeout_long": test_timeout_long();
       "dest_edges": test_dest_edges();
       "class_field": test_class_field();
+      "id_order_loss": test_id_order_loss();
+      "id_order_wrap_loss": test_id_order_wrap_loss();
+      "id_order_full_lossless": test_id_order_full_lossless();
+      "id_order_full_lossy": test_id_order_full_lossy();
       default: begin
         tb_fail($sformatf("unknown test %s", test_name));
       end
