@@ -742,6 +742,44 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
     }
 }
 
+/* Memory faults */
+
+int evb_model_memory_fault(int kind, int port, int event_id, int position, int mask)
+{
+    int index = model_find_event(evb_model.run, (uint32_t)event_id);
+    model_event *event;
+    int k;
+
+    if (kind < FAULT_CORRECTED || kind > FAULT_LINK || port < 0 || port >= MAX_PORTS ||
+        index < 0) {
+        model_mismatch("memory fault of kind %d for port %d event %u has no stored fragment",
+                       kind, port, (uint32_t)event_id);
+        return 1;
+    }
+    event = &evb_model.events[index];
+    evb_model.settled = 0;
+    evb_model.stats_dirty = 1;
+    for (k = 0; k < event->candidates[port].count; k++) {
+        model_fragment *fragment = &evb_model.fragments[event->candidates[port].items[k]];
+
+        if (fragment->fate != FATE_OPEN) {
+            continue;
+        }
+        fragment->fault_kind = kind;
+        fragment->fault_position = (uint32_t)position;
+        fragment->fault_mask = (uint32_t)mask;
+        if (kind == FAULT_CORRECTED) {
+            evb_model.ecc_corrected++;
+        } else {
+            evb_model.ecc_uncorrectable++;
+        }
+        return 0;
+    }
+    model_mismatch("memory fault of kind %d for port %d event %u: no stored fragment", kind, port,
+                   (uint32_t)event_id);
+    return 1;
+}
+
 long long evb_model_event_deadline(int event_id, int cls)
 {
     int index = model_find_event(evb_model.run, (uint32_t)event_id);

@@ -42,6 +42,16 @@ void evb_model_fragment_header(int port, long long word2_cycle);
 void evb_model_port_stall(int port, long long first_cycle, long long last_cycle);
 void evb_model_record_cycle(long long cycle);
 
+/*
+ * Memory fault injected into the stored fragment of a port and event: kind 1
+ * a corrected single-bit error in a data or link word, kind 2 a double-bit
+ * error that turns payload word position into its value XOR mask, kind 3 a
+ * double-bit error in the link that leaves cell position, the cells of a
+ * fragment counted from 0 in arrival order. Returns 0 when the fragment is
+ * known and still stored.
+ */
+int evb_model_memory_fault(int kind, int port, int event_id, int position, int mask);
+
 /* Output, 8 words per beat, keep[b] is tkeep of beat b. Returns 0 if allowed. */
 int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
                           int beats, long long first_cycle, long long last_cycle);

@@ -360,6 +360,39 @@ static void finish_event(model_event *event)
     event->finished = 1;
 }
 
+/* Cells a broken link leaves allocated until the drain */
+static void settle_leaks(void)
+{
+    count_range leaked = {0, 0};
+    int index;
+
+    for (index = 0; index < evb_model.fragment_count; index++) {
+        const model_fragment *fragment = &evb_model.fragments[index];
+        long long cells;
+        long long sent;
+        long long cell;
+
+        if (fragment->fault_kind != FAULT_LINK || fragment->fate != FATE_SENT ||
+            fragment->stat_epoch != evb_model.stat_epoch) {
+            continue;
+        }
+        cells = (fragment->stored + CELL_WORDS - 1) / CELL_WORDS;
+        sent = (fragment->sent_stored + CELL_WORDS - 1) / CELL_WORDS;
+        if (sent > (long long)fragment->fault_position + FRAGMENT_CHAINS) {
+            sent = (long long)fragment->fault_position + FRAGMENT_CHAINS;
+        }
+        for (cell = (long long)fragment->fault_position + FRAGMENT_CHAINS; cell < cells;
+             cell += FRAGMENT_CHAINS) {
+            leaked.lo++;
+        }
+        leaked.hi += cells - sent;
+    }
+    if (leaked.lo > evb_model.leaked.lo) {
+        evb_model.irq_memory |= IRQ_LEAK;
+    }
+    evb_model.leaked = leaked;
+}
+
 int evb_model_finish(void)
 {
     long long before = evb_model.mismatches;
@@ -424,6 +457,7 @@ int evb_model_finish(void)
     }
 
     model_settle_out_of_order();
+    settle_leaks();
     evb_model.settled = 1;
     model_compute_stats();
     evb_model.finished_stats = evb_model.stats;
@@ -641,6 +675,9 @@ void model_compute_stats(void)
     }
     add_exact(&table->global[GLOBAL_CFG_REJECTS], evb_model.cfg_rejects);
     add_exact(&table->global[GLOBAL_ACCEPTS_RECEIVED], evb_model.accepts_received);
+    add_exact(&table->global[GLOBAL_ECC_CORRECTED], evb_model.ecc_corrected);
+    add_exact(&table->global[GLOBAL_ECC_UNCORRECTABLE], evb_model.ecc_uncorrectable);
+    table->global[GLOBAL_LEAKED_CELLS] = evb_model.leaked;
     if (evb_model.out_of_order_epoch == evb_model.stat_epoch) {
         table->global[GLOBAL_OUT_OF_ORDER_OPENS] = evb_model.out_of_order_opens;
         table->global[GLOBAL_OUT_OF_ORDER_FULL] = evb_model.out_of_order_full;

@@ -98,7 +98,30 @@ typedef struct {
     int stat_epoch;
     int disposition;
     int orphan_required;
+
+    /* memory fault injected into the stored fragment */
+    int fault_kind;
+    uint32_t fault_position;
+    uint32_t fault_mask;
+    int sent_stored;
 } model_fragment;
+
+/* Memory faults, as evb_model_memory_fault takes them */
+enum memory_fault {
+    FAULT_NONE,
+    FAULT_CORRECTED,
+    FAULT_DATA,
+    FAULT_LINK
+};
+
+/* Interrupt causes of IRQ_STATUS */
+#define IRQ_CFG_REJECT 0x01u
+#define IRQ_ECC_UNCORRECTABLE 0x02u
+#define IRQ_LEAK 0x08u
+#define IRQ_ECC_CORRECTED 0x40u
+
+/* Cell chains of one fragment, taken in turn by its cells */
+#define FRAGMENT_CHAINS 4
 
 typedef struct {
     uint32_t id;
@@ -291,6 +314,12 @@ typedef struct {
     int out_of_order_epoch;
     count_range out_of_order_opens;
     count_range out_of_order_full;
+
+    /* memory faults and the interrupt causes they raise */
+    long long ecc_corrected;
+    long long ecc_uncorrectable;
+    count_range leaked;
+    uint32_t irq_memory;
 
     /* counters known at the call */
     long long accepts_received;

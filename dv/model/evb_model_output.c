@@ -122,6 +122,34 @@ static void check_destination(const model_event *event, int cls, int dest)
     }
 }
 
+/* Stored words a fragment can show. A broken link ends its data at a cell
+ * boundary before the first cell that the link would have reached. */
+static int stored_allowed(const model_fragment *fragment, uint32_t stored)
+{
+    uint32_t reach;
+
+    if (fragment->fault_kind != FAULT_LINK) {
+        return stored == fragment->stored;
+    }
+    reach = (fragment->fault_position + FRAGMENT_CHAINS) * CELL_WORDS;
+    if (stored == fragment->stored) {
+        return 1;
+    }
+    return stored < fragment->stored && stored % CELL_WORDS == 0 && stored <= reach;
+}
+
+/* Payload words that must match: after a broken link the words from the first
+ * cell that it would have reached are not the fragment's */
+static uint32_t checked_words(const model_fragment *fragment, uint32_t stored)
+{
+    uint32_t reach = (fragment->fault_position + FRAGMENT_CHAINS) * CELL_WORDS;
+
+    if (fragment->fault_kind == FAULT_LINK && stored > reach) {
+        return reach;
+    }
+    return stored;
+}
+
 /* Compare one emitted fragment with a transferred one */
 static int compare_fragment(const model_fragment *fragment, const uint32_t *header,
                             const uint32_t *payload, uint32_t event_bcid, uint32_t event_id,
@@ -135,7 +163,8 @@ static int compare_fragment(const model_fragment *fragment, const uint32_t *head
     uint32_t index;
     int differences = 0;
 
-    if (declared != fragment->length || stored != fragment->stored || bcid != fragment->bcid) {
+    if (declared != fragment->length || !stored_allowed(fragment, stored) ||
+        bcid != fragment->bcid) {
         differences++;
         if (report) {
             model_mismatch("event %u port %d: length %u stored %u BCID %u, expected %u %u %u",
@@ -151,14 +180,19 @@ static int compare_fragment(const model_fragment *fragment, const uint32_t *head
                            fragment->port, flags, want_flags);
         }
     }
-    for (index = 0; index < stored; index++) {
+    for (index = 0; index < checked_words(fragment, stored); index++) {
         uint32_t word = payload[8 * (index / 8) + index % 8];
+        uint32_t want = fragment->payload[index];
 
-        if (word != fragment->payload[index]) {
+        /* An uncorrectable data word is sent as read */
+        if (fragment->fault_kind == FAULT_DATA && index == fragment->fault_position) {
+            want ^= fragment->fault_mask;
+        }
+        if (word != want) {
             differences++;
             if (report) {
                 model_mismatch("event %u port %d: payload word %u is 0x%08X, expected 0x%08X",
-                               event_id, fragment->port, index, word, fragment->payload[index]);
+                               event_id, fragment->port, index, word, want);
             }
             break;
         }
@@ -185,6 +219,7 @@ static int pick_fragment(model_event *event, int port, int cls, const uint32_t *
             first_open = k;
         }
         if (!compare_fragment(fragment, header, payload, event_bcid, event->id, 0)) {
+            fragment->sent_stored = (int)((header[1] >> 16) & 0x1FFF);
             if (k != first_open) {
                 if (event->data_driven) {
                     model_mismatch("event %u port %d: the block sent a later fragment of the port, "
@@ -341,6 +376,9 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     }
 
     /* Fragments in ascending port order */
+    for (port = 0; port < MAX_PORTS; port++) {
+        members[port] = -1;
+    }
     beat = 1;
     for (port = 0; port < MAX_PORTS; port++) {
         const uint32_t *fragment_header;
@@ -408,6 +446,22 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
         }
         if (flags & FLAG_TRUNCATED) {
             status |= STATUS_TRUNCATED;
+        }
+    }
+
+    /* An uncorrectable error in a member's data or links marks the event */
+    for (port = 0; port < MAX_PORTS; port++) {
+        const model_fragment *member;
+
+        if (!((received >> port) & 1) || members[port] < 0) {
+            continue;
+        }
+        member = &evb_model.fragments[members[port]];
+        if (member->fault_kind == FAULT_CORRECTED) {
+            evb_model.irq_memory |= IRQ_ECC_CORRECTED;
+        } else if (member->fault_kind != FAULT_NONE) {
+            evb_model.irq_memory |= IRQ_ECC_UNCORRECTABLE;
+            status |= STATUS_DATA_ERROR;
         }
     }
 

@@ -220,6 +220,7 @@ void model_registers_reset(void)
     evb_model.busy_force = 0;
     evb_model.irq_enable = 0;
     evb_model.irq_cfg_reject = 0;
+    evb_model.irq_memory = 0;
 }
 
 void model_stats_clear(void)
@@ -228,6 +229,9 @@ void model_stats_clear(void)
     evb_model.accepts_received = 0;
     memset(evb_model.accepts_rejected, 0, sizeof evb_model.accepts_rejected);
     evb_model.cfg_rejects = 0;
+    evb_model.ecc_corrected = 0;
+    evb_model.ecc_uncorrectable = 0;
+    memset(&evb_model.leaked, 0, sizeof evb_model.leaked);
     memset(&evb_model.finished_stats, 0, sizeof evb_model.finished_stats);
     evb_model.stats_dirty = 1;
 }
@@ -330,6 +334,7 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
         if ((bytes & 1) && (value & 1)) {
             evb_model.irq_cfg_reject = 0;
         }
+        evb_model.irq_memory &= ~(value & bytes);
         break;
     case REG_IRQ_ENABLE:
         evb_model.irq_enable = ((evb_model.irq_enable & ~bytes) | (value & bytes)) & IRQ_CAUSES_MASK;
@@ -461,9 +466,14 @@ static void read_rule_of(uint32_t addr, read_rule *rule)
         }
         break;
     case REG_IRQ_STATUS:
-        /* Memory and free-list causes must stay clear, records are timing */
-        rule->value = evb_model.irq_cfg_reject;
+        /* Memory causes are known once the block has drained, records are timing */
+        rule->value = evb_model.irq_cfg_reject | evb_model.irq_memory;
         rule->exact_bits = evb_model.settled ? ~0x20u : ~0x30u;
+        if (!evb_model.settled) {
+            rule->exact_bits &= ~(IRQ_ECC_UNCORRECTABLE | IRQ_LEAK | IRQ_ECC_CORRECTED);
+        } else if (evb_model.leaked.lo == 0 && evb_model.leaked.hi > 0) {
+            rule->exact_bits &= ~IRQ_LEAK;
+        }
         break;
     case REG_IRQ_ENABLE:
         rule_exact(rule, evb_model.irq_enable);

@@ -1028,6 +1028,115 @@ static void test_out_of_order(void)
     expect("lossy ninth open while eight are held is reported", evb_model_finish() != 0);
 }
 
+/* One fragment of port 0 in an event of class 0, which expects port 0 alone */
+static void fault_setup(uint32_t id, uint32_t length)
+{
+    restart();
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, id, 7, length, id);
+    send(0, &parts[0]);
+}
+
+/* Encode the event of port 0 with its payload cut to whole cells, as a broken link leaves it */
+static void encode_cut(uint32_t id, uint32_t cells)
+{
+    const fragment *list[NUM_PORTS] = {&extra, NULL, NULL, NULL};
+    uint32_t length = (parts[0].words[2] >> 16) & 0x1FFF;
+
+    extra = parts[0];
+    extra.count = (int)(cells * 16 + 4);
+    encode_event(&out, (int)(id % 4), 0, id, 7, list, 0x1, 0, 32);
+    beat_of(&out, 1)[1] = (cells * 16) << 16 | length;
+    beat_of(&out, 1)[2] &= ~(0x18u << 16);
+    beat_of(&out, out.beats - 1)[1] = 0x01;
+    reseal(&out);
+}
+
+/* IRQ_STATUS allows exactly these causes besides the error-queue ones */
+static int irq_is(int causes)
+{
+    int bit;
+
+    if (evb_model_check_read(0x00C, causes) != 0) {
+        return 0;
+    }
+    for (bit = 0; bit < 7; bit++) {
+        if (bit != 4 && bit != 5 && evb_model_check_read(0x00C, causes ^ (1 << bit)) == 0) {
+            return 0;
+        }
+    }
+    return 1;
+}
+
+static void test_memory_faults(void)
+{
+    const fragment *list[NUM_PORTS] = {&parts[0], NULL, NULL, NULL};
+
+    /* A corrected error changes nothing but its counter and cause */
+    fault_setup(300, 40);
+    expect("corrected fault is taken", evb_model_memory_fault(1, 0, 300, 5, 0x10) == 0);
+    encode_event(&out, 0, 0, 300, 7, list, 0x1, 0, 32);
+    expect("event after a corrected error is allowed", emit(0, &out) == 0);
+    expect("finish after a corrected error", evb_model_finish() == 0);
+    expect("ECC_CORRECTED is 1", read_ok(0x580, 1));
+    expect("ECC_UNCORRECTABLE is 0", read_ok(0x584, 0));
+    expect("IRQ_STATUS has ECC_CORRECTED", irq_is(0x40));
+    expect("fault for a fragment that was never sent is reported",
+           evb_model_memory_fault(1, 1, 300, 0, 1) != 0);
+
+    /* An uncorrectable data word is sent as read, with data_error */
+    fault_setup(301, 40);
+    evb_model_memory_fault(2, 0, 301, 3, 0x5);
+    encode_event(&out, 1, 0, 301, 7, list, 0x1, 0, 32);
+    expect("event with the word corrected is reported", emit(1, &out) != 0);
+    fault_setup(301, 40);
+    evb_model_memory_fault(2, 0, 301, 3, 0x5);
+    beat_of(&out, 2)[3] ^= 0x5;
+    reseal(&out);
+    expect("event without data_error is reported", emit(1, &out) != 0);
+    fault_setup(301, 40);
+    evb_model_memory_fault(2, 0, 301, 3, 0x5);
+    beat_of(&out, out.beats - 1)[1] |= 0x01;
+    reseal(&out);
+    expect("event with the word as read and data_error is allowed", emit(1, &out) == 0);
+    expect("finish after an uncorrectable data word", evb_model_finish() == 0);
+    expect("ECC_UNCORRECTABLE is 1", read_ok(0x584, 1));
+    expect("IRQ_STATUS has ECC_UNCORRECTABLE", irq_is(0x02));
+
+    /* A broken link ends the fragment at a cell before the cell it leads to */
+    fault_setup(302, 128);
+    evb_model_memory_fault(3, 0, 302, 1, 0x3);
+    encode_cut(302, 6);
+    expect("fragment cut past the broken link is reported", emit(2, &out) != 0);
+    fault_setup(302, 128);
+    evb_model_memory_fault(3, 0, 302, 1, 0x3);
+    encode_event(&out, 2, 0, 302, 7, list, 0x1, 0, 32);
+    beat_of(&out, 2 + 81 / 8)[81 % 8] ^= 0x100;
+    beat_of(&out, out.beats - 1)[1] |= 0x01;
+    reseal(&out);
+    expect("whole fragment with other words past the broken link is allowed", emit(2, &out) == 0);
+    fault_setup(302, 128);
+    evb_model_memory_fault(3, 0, 302, 1, 0x3);
+    encode_event(&out, 2, 0, 302, 7, list, 0x1, 0, 32);
+    beat_of(&out, 2 + 60 / 8)[60 % 8] ^= 0x100;
+    beat_of(&out, out.beats - 1)[1] |= 0x01;
+    reseal(&out);
+    expect("whole fragment with a wrong word before the broken link is reported",
+           emit(2, &out) != 0);
+    fault_setup(302, 128);
+    evb_model_memory_fault(3, 0, 302, 1, 0x3);
+    encode_cut(302, 4);
+    expect("fragment cut at a cell before the broken link is allowed", emit(2, &out) == 0);
+    expect("finish after a broken link", evb_model_finish() == 0);
+    expect("LEAKED_CELLS of 1 is allowed", evb_model_check_read(0x58C, 1) == 0);
+    expect("LEAKED_CELLS of 4 is allowed", evb_model_check_read(0x58C, 4) == 0);
+    expect("LEAKED_CELLS of 0 is reported", evb_model_check_read(0x58C, 0) != 0);
+    expect("LEAKED_CELLS of 5 is reported", evb_model_check_read(0x58C, 5) != 0);
+    expect("IRQ_STATUS has ECC_UNCORRECTABLE and LEAK", irq_is(0x0A));
+    evb_model_reg_write(0x00C, 0x0A, 0xF, 1, cycle);
+    expect("IRQ_STATUS clears when written", irq_is(0));
+}
+
 /* Many events with link errors, repeats and truncation, all in order */
 static void test_random(void)
 {
@@ -1123,6 +1232,7 @@ int main(void)
     test_registers();
     test_shadow_load();
     test_out_of_order();
+    test_memory_faults();
     test_random();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;

@@ -23,6 +23,9 @@ import "DPI-C" function void evb_model_fragment_header(input int port, input lon
 import "DPI-C" function void evb_model_port_stall(input int port, input longint first_cycle,
                                                   input longint last_cycle);
 import "DPI-C" function void evb_model_record_cycle(input longint cycle);
+import "DPI-C" function int evb_model_memory_fault(input int kind, input int port,
+                                                    input int event_id, input int position,
+                                                    input int mask);
 import "DPI-C" function int evb_model_event(input int dest, input int words[], input int keep[],
                                             input int beats, input longint first_cycle,
                                             input longint last_cycle);

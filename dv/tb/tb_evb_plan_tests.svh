@@ -1096,3 +1096,249 @@ task automatic test_id_order_full_lossy();
   reg_read(AddrOutOfOrderFull, value);
   if (value != 1) tb_fail($sformatf("OUT_OF_ORDER_FULL reads %0d, expected 1", value));
 endtask
+
+
+// Memory errors injected into the stored cells and chain links
+localparam logic [ApbAddrW-1:0] AddrEccCorrected = 12'h580;
+localparam logic [ApbAddrW-1:0] AddrEccUncorrectable = 12'h584;
+localparam logic [ApbAddrW-1:0] AddrLeakedCells = 12'h58C;
+localparam int unsigned CodeLaneBits = 72;
+localparam int unsigned CellAddrBits = RowW + BankW;
+localparam int unsigned FaultFragWords = 16 * CellWords;
+
+// Where one cell of a fragment is stored
+typedef struct {
+  int bank;
+  int tile_row;
+  int row;
+} cell_place_t;
+
+// Slots of the buffer tiles and link tiles, by bank, tile row and column
+int buffer_tile[int];
+int link_tile[int];
+int tile_columns;
+int tile_width;
+int tile_depth;
+
+// Number that follows a key in a hierarchical name, -1 if the key is absent
+function automatic int name_number(string name, string key);
+  int value;
+  int position;
+  for (int i = 0; i + key.len() <= name.len(); i++) begin
+    if (name.substr(i, i + key.len() - 1) == key) begin
+      value = 0;
+      position = i + key.len();
+      while (position < name.len() && name[position] >= 8'h30 && name[position] <= 8'h39) begin
+        value = value * 10 + int'(name[position] - 8'h30);
+        position++;
+      end
+      return value;
+    end
+  end
+  return -1;
+endfunction
+
+// Sort the registered macros into buffer and link tiles
+function automatic void map_cell_tiles();
+  int bank;
+  int tile_row;
+  int column;
+  tile_columns = 0;
+  foreach (ram_name[slot]) begin
+    tile_row = name_number(ram_name[slot], "gen_row[");
+    column = name_number(ram_name[slot], "gen_column[");
+    bank = name_number(ram_name[slot], "u_buffer.gen_bank[");
+    if (bank >= 0) begin
+      buffer_tile[(bank * 64 + tile_row) * 64 + column] = slot;
+      if (column + 1 > tile_columns) tile_columns = column + 1;
+      tile_width = ram_width[slot];
+      tile_depth = ram_depth[slot];
+    end
+    bank = name_number(ram_name[slot], "u_link_store.gen_bank[");
+    if (bank >= 0 && column == 0) link_tile[bank * 64 + tile_row] = slot;
+  end
+  note($sformatf(
+       "%0d buffer tiles of %0d columns, %0dx%0d, and %0d link tiles",
+       buffer_tile.num(),
+       tile_columns,
+       tile_depth,
+       tile_width,
+       link_tile.num()
+       ));
+endfunction
+
+function automatic bit [31:0] fault_word(int event_id, int index);
+  return 32'hC000_0000 | (32'(event_id) << 16) | 32'(index);
+endfunction
+
+// Find the cell that holds payload word 16c of a fragment, by its word 0
+task automatic find_cell(int event_id, int cell_index, output cell_place_t place, output bit found);
+  found = 1'b0;
+  ram_search(fault_word(event_id, cell_index * int'(CellWords)));
+  foreach (ram_hits[h]) begin
+    foreach (buffer_tile[key]) begin
+      if (buffer_tile[key] == ram_hits[h].slot && key % 64 == 0 && ram_hits[h].offset == 0) begin
+        place.bank = key / 64 / 64;
+        place.tile_row = key / 64 % 64;
+        place.row = ram_hits[h].row;
+        found = 1'b1;
+      end
+    end
+  end
+  if (!found) tb_fail($sformatf("event %0d cell %0d not found in the buffer", event_id, cell_index));
+endtask
+
+function automatic int cell_address(cell_place_t place);
+  return ((place.tile_row * tile_depth + place.row) << BankW) | place.bank;
+endfunction
+
+// Flip one bit of a cell's stored row, counted across its tile columns
+task automatic flip_cell_bit(cell_place_t place, int bit_index);
+  int key;
+  key = (place.bank * 64 + place.tile_row) * 64 + bit_index / tile_width;
+  ram_flip(buffer_tile[key], place.row, bit_index % tile_width);
+endtask
+
+// Bit of payload word w of a cell in its row: 64 data bits and 8 check bits per lane
+function automatic int word_bit(int word);
+  return int'(CodeLaneBits) * (word / 2) + 32 * (word % 2);
+endfunction
+
+// Check that the link of a cell leads to the cell four places on, and flip its bits
+task automatic flip_link(cell_place_t place, cell_place_t next, int bits[$], output bit done);
+  logic [255:0] value;
+  int slot;
+  done = 1'b0;
+  slot = link_tile[place.bank * 64 + place.tile_row];
+  ram_read(slot, place.row, value);
+  if (int'(value[CellAddrBits-1:0]) != cell_address(next)) begin
+    tb_fail($sformatf(
+            "link of cell 0x%04h holds 0x%h, not the next cell 0x%04h",
+            cell_address(place),
+            value[38:0],
+            cell_address(next)
+            ));
+    return;
+  end
+  foreach (bits[i]) ram_flip(slot, place.row, bits[i]);
+  done = 1'b1;
+endtask
+
+task automatic test_memory_errors();
+  localparam int unsigned Events = 4;
+  tb_frag frag;
+  cell_place_t places[Events + 1][16];
+  bit found;
+  bit done;
+  int bits[$];
+  int word;
+  int first_bit;
+  int second_bit;
+  int faults;
+  int popped;
+  int mismatches;
+  logic [31:0] value;
+
+  if (!$value$plusargs("faults=%d", faults)) faults = 'hF;
+  note($sformatf("single and double errors in data and links of stored fragments, set 0x%0h",
+                 faults));
+  check_irq_at_finish = 1'b1;
+  map_cell_tiles();
+  cfg_write(RegPortEnable, 32'h1);
+  cfg_write(RegDestEnable, 32'h1);
+  set_class(0, class_ctrl(1, 0, PolicyModulo, 1), 32'h1, 60_000);
+
+  // Store four fragments of 16 cells behind a stalled output
+  plan_stall_outputs();
+  for (int e = 1; e <= int'(Events); e++) begin
+    frag = plan_fragment(0, 32'(e), 0, e, FaultFragWords);
+    for (int i = 0; i < int'(FaultFragWords); i++) frag.words[3+i] = fault_word(e, i);
+    frag.words[3+FaultFragWords] = crc32_words(frag.words, 0, 3 + FaultFragWords);
+  end
+  wait_links_idle();
+  wait_cycles(100);
+  for (int e = 1; e <= int'(Events); e++) begin
+    for (int c = 0; c < 16; c++) begin
+      find_cell(e, c, places[e][c], found);
+      if (!found) end_test("stored cells not found");
+    end
+  end
+  note("cells found, injecting past the cells an output reads ahead");
+
+  // Event 1: one data bit of word 3 of cell 9
+  if (faults[0]) begin
+    word = 9 * int'(CellWords) + 3;
+    first_bit = rng.range(0, 31);
+    flip_cell_bit(places[1][9], word_bit(3) + first_bit);
+    void'(evb_model_memory_fault(1, 0, 1, word, 0));
+  end
+
+  // Event 2: two data bits of word 6 of cell 10
+  if (faults[1]) begin
+    word = 10 * int'(CellWords) + 6;
+    first_bit = rng.range(0, 15);
+    second_bit = rng.range(16, 31);
+    flip_cell_bit(places[2][10], word_bit(6) + first_bit);
+    flip_cell_bit(places[2][10], word_bit(6) + second_bit);
+    void'(evb_model_memory_fault(2, 0, 2, word, (1 << first_bit) | (1 << second_bit)));
+  end
+
+  // Event 3: one bit of the link of cell 8, which leads to cell 12
+  if (faults[2]) begin
+    bits = '{5};
+    flip_link(places[3][8], places[3][12], bits, done);
+    if (done) void'(evb_model_memory_fault(1, 0, 3, 8, 0));
+  end
+
+  // Event 4: two bits of the link of cell 9, which leads to cell 13
+  if (faults[3]) begin
+    bits = '{0, 3};
+    flip_link(places[4][9], places[4][13], bits, done);
+    if (done) void'(evb_model_memory_fault(3, 0, 4, 9, 0));
+  end
+
+  // Send the events, let the block drain and settle the model there
+  plan_release_outputs();
+  wait_drained();
+  err_poll_enable = 1'b0;
+  apb_lock();
+  apb_locked = 1'b0;
+  do drain_records(popped); while (popped > 0);
+  flush_stalls();
+  mismatches = evb_model_finish();
+  if (mismatches != 0)
+    tb_fail($sformatf("model at the drain: %0d mismatches, last: %s", mismatches,
+                      evb_model_message()));
+  err_poll_enable = 1'b1;
+  reg_check(RegIrqStatus, "IRQ_STATUS");
+  reg_check(AddrEccCorrected, "ECC_CORRECTED");
+  reg_check(AddrEccUncorrectable, "ECC_UNCORRECTABLE");
+  reg_check(AddrLeakedCells, "LEAKED_CELLS");
+  reg_check(RegFreeCells, "FREE_CELLS");
+  for (int e = 1; e <= int'(Events); e++) begin
+    if (!emitted.exists(32'(e))) tb_fail($sformatf("event %0d was not sent", e));
+  end
+  reg_read(RegIrqStatus, value);
+  note($sformatf("IRQ_STATUS = 0x%02h after the drain", value));
+  if (value[IrqEccCorrected] != (faults[0] || faults[2]))
+    tb_fail("ECC_CORRECTED cause does not follow the single-bit errors");
+  if (value[IrqEccUncorrectable] != (faults[1] || faults[3]))
+    tb_fail("ECC_UNCORRECTABLE cause does not follow the double-bit errors");
+  if (value[IrqLeak] != faults[3]) tb_fail("LEAK cause does not follow the broken link");
+  reg_read(AddrLeakedCells, value);
+  note($sformatf("LEAKED_CELLS = %0d", value));
+  if (faults[3] && value == 0) tb_fail("no leaked cell was counted");
+  reg_read(RegFreeCells, value);
+  if (value != NumCells) tb_fail($sformatf("FREE_CELLS reads %0d after the drain", value));
+
+  // Clear the causes, load a new configuration and send traffic through every cell bank
+  reg_write(RegIrqStatus, 32'h7F, found);
+  reg_read(RegIrqStatus, value);
+  if (value[IrqEccCorrected] || value[IrqEccUncorrectable] || value[IrqLeak])
+    tb_fail($sformatf("IRQ_STATUS reads 0x%02h after the clear", value));
+  cfg_write(RegPortEnable, 32'hF);
+  cfg_write(RegDestEnable, 32'h3);
+  set_class(0, class_ctrl(1, 0, PolicyModulo, 1), 32'hF, 60_000);
+  plan_gap_max = 8;
+  for (int e = 10; e < 50; e++) plan_event(32'(e), 0, 32'hF, 0, 300, random_bcid());
+endtask

@@ -153,6 +153,30 @@ module tb_evb_top;
   // Compare the out-of-order counters at the end, in the tests of ID order
   bit stats_out_of_order;
 
+  // Compare IRQ_STATUS with the model at the end
+  bit check_irq_at_finish;
+
+  // RAM macro models, registered by their bound fault modules
+  localparam int RamOpSearch = 0;
+  localparam int RamOpRead = 1;
+  localparam int RamOpFlip = 2;
+  typedef struct {
+    int slot;
+    int row;
+    int offset;
+  } ram_hit_t;
+  string ram_name[$];
+  int ram_depth[$];
+  int ram_width[$];
+  event ram_request;
+  int ram_op;
+  int ram_target;
+  int ram_row;
+  int ram_bit;
+  logic [31:0] ram_pattern;
+  logic [255:0] ram_value;
+  ram_hit_t ram_hits[$];
+
   // Start of the tready-low run of each port, -1 while it is high
   longint stall_start[NumPorts];
 
@@ -1058,6 +1082,50 @@ module tb_evb_top;
     note($sformatf("%0d statistics compared with the model", compared));
   endtask
 
+  // Register port of the bound fault modules
+  function automatic int ram_register(string name, int depth, int width);
+    ram_name.push_back(name);
+    ram_depth.push_back(depth);
+    ram_width.push_back(width);
+    return ram_name.size() - 1;
+  endfunction
+
+  function automatic void ram_hit(int slot, int row, int offset);
+    ram_hit_t hit;
+    hit.slot = slot;
+    hit.row = row;
+    hit.offset = offset;
+    ram_hits.push_back(hit);
+  endfunction
+
+  // Search every macro for a stored 32-bit word, between two clock edges
+  task automatic ram_search(logic [31:0] pattern);
+    ram_hits.delete();
+    ram_op = RamOpSearch;
+    ram_pattern = pattern;
+    -> ram_request;
+    #1;
+  endtask
+
+  // Flip one stored bit of a macro row, between two clock edges
+  task automatic ram_flip(int slot, int row, int bit_index);
+    ram_op = RamOpFlip;
+    ram_target = slot;
+    ram_row = row;
+    ram_bit = bit_index;
+    -> ram_request;
+    #1;
+  endtask
+
+  task automatic ram_read(int slot, int row, output logic [255:0] value);
+    ram_op = RamOpRead;
+    ram_target = slot;
+    ram_row = row;
+    -> ram_request;
+    #1;
+    value = ram_value;
+  endtask
+
   // Report the tready-low runs still open
   function automatic void flush_stalls();
     foreach (stall_start[p]) begin
@@ -1086,6 +1154,7 @@ module tb_evb_top;
     reg_check(RegFreeCells, "FREE_CELLS");
     reg_check(RegFreeHandles, "FREE_HANDLES");
     reg_check(RegErrCount, "ERR_COUNT");
+    if (check_irq_at_finish) reg_check(RegIrqStatus, "IRQ_STATUS");
     check_statistics();
     end_test("");
   endtask
@@ -1195,6 +1264,7 @@ module tb_evb_top;
       "timeout_long": test_timeout_long();
       "dest_edges": test_dest_edges();
       "class_field": test_class_field();
+      "memory_errors": test_memory_errors();
       "id_order_loss": test_id_order_loss();
       "id_order_wrap_loss": test_id_order_wrap_loss();
       "id_order_full_lossless": test_id_order_full_lossless();
