@@ -144,7 +144,7 @@ Second review
      - High
      - Not fixed yet. Lateness in an ID-ordered class still includes the
        newest opened ID. Listed as a known issue.
-     - ``tb/id_order_lost``. Still open and listed.
+     - ``tb/id_order_lost``, ``tb/id_order_loss``. Still open and listed.
    * - Throughput run with independent uniform lengths: port skew needs more
        cells than the buffer, and leading ports lose about 10% of cycles.
      - High
@@ -163,9 +163,9 @@ Second review
      - Drained no longer requires that no cell is allocated. On each entry to
        drained, allocated cells are counted as leaked and every cell is made
        free again.
-     - ``buffer/buffer_leak``, ``csr/csr_all``, ``admit/admit_random``.
-       Fixed. Unit tests only, because the top-level testbench cannot inject
-       a link error.
+     - ``buffer/buffer_leak``, ``csr/csr_all``, ``admit/admit_random``,
+       ``tb/memory_errors``. Fixed. The top-level test breaks a stored link
+       and then loads a new configuration.
 
 Review of out-of-order opens
 ----------------------------

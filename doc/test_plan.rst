@@ -23,7 +23,9 @@ How a top-level test checks
 Every top-level test ends the same way. It waits until the block reports
 ``STATUS.DRAINED``, pops the remaining error records, and asks the model to
 settle every fragment it has been given. It then compares ``FREE_CELLS``,
-``FREE_HANDLES``, ``ERR_COUNT`` and all 104 statistics with the model. While a
+``FREE_HANDLES``, ``ERR_COUNT`` and all 104 statistics with the model. The
+tests of out-of-order opens also compare ``OUT_OF_ORDER_OPENS`` and
+``OUT_OF_ORDER_FULL``, and ``tb/memory_errors`` compares ``IRQ_STATUS``. While a
 test runs, each emitted event is checked for its framing and event CRC-32 and
 is handed to the model, which compares it beat by beat, and each popped error
 record is handed to the model as well. The testbench also asserts the stream
@@ -50,7 +52,7 @@ Link models and sweep
      - What is checked
    * - Link loses fragments
      - ``tb/timeout_discard``, ``tb/timeout_forward``, ``tb/race``,
-       ``tb/header_check``, ``tb/id_order_lost``
+       ``tb/header_check``, ``tb/id_order_lost``, ``tb/id_order_loss``
      - Events with missing ports time out. Discarded events are never sent,
        forwarded ones carry the partial flag and the received ports, and each
        has its timeout record.
@@ -137,10 +139,13 @@ Corner cases
        fragment that is still arriving at the timeout is late at its close.
        Neither reopens the event.
    * - Event-ID wraparound in ID-ordered mode
-     - ``tb/id_order``, proof ``sched_order``
+     - ``tb/id_order``, ``tb/id_order_wrap_loss``, proof ``sched_order``
      - An ID-ordered class runs from 0xFFFFFFF0 to 0x10 with skewed ports.
-       The model checks ascending serial order per destination. The proof
-       shows the order of the scheduler to a bounded depth.
+       The model checks ascending serial order per destination. In
+       ``tb/id_order_wrap_loss`` port 0 opens event 0x2 first and loses
+       0xFFFFFFFE to 0x1, which open out of order and leave ahead of it as
+       partial events. The proof shows the order of the scheduler to a
+       bounded depth.
    * - One port sending the same event twice
      - ``tb/dup_same_port``, ``tb/errors``, ``ingress/ingress_duplicate``
      - Both kinds of duplicate, with ``DUPLICATE_FRAGS`` read.
@@ -149,6 +154,37 @@ Corner cases
      - Reads of one bank every cycle leave the writes above 1.8 cells per
        cycle, and queued link writes drain. No top-level test, because the
        ports can neither choose nor see the bank of a cell.
+
+Out-of-order opens
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Covered by
+     - What is checked
+   * - An ID-ordered event opened after a newer one leaves in ID order
+     - ``tb/id_order_lost``, ``tb/id_order_loss``
+     - Port 0 loses event 10 and opens 11. Event 10 leaves first as a partial
+       event. ``tb/id_order_loss`` runs 160 events of a lossless and a lossy
+       ID-ordered class over two destinations, with 8% of the fragments of
+       two ports of each class lost and the other ports held back at random.
+       The model checks order per destination, every byte, partial or
+       discarded by class, the records and the statistics. The test needs
+       at least one out-of-order open.
+   * - Out-of-order places full, lossless class
+     - ``tb/id_order_full_lossless``
+     - Eight events held out of order. Port 1 stops with its ninth header,
+       sends no further fragment until the first place frees at a timeout,
+       goes on within 600 cycles of it, and loses no fragment.
+       ``OUT_OF_ORDER_FULL`` counts at least one refusal.
+   * - Out-of-order places full, lossy class
+     - ``tb/id_order_full_lossy``
+     - The ninth event is dropped whole and never sent, also when the
+       fragments port 0 lost arrive later. ``EVENTS_REFUSED`` and
+       ``OUT_OF_ORDER_FULL`` read 1, and the eight held events complete.
 
 Targets
 -------
@@ -290,17 +326,25 @@ specification.
      - ``tb/timeout_discard``, ``tb/timeout_forward``
      - Discarded or forwarded partial, ``EVENTS_TIMED_OUT``, record.
    * - Uncorrectable memory error
-     - ``buffer/buffer_ecc``, ``egress/egress_errors``
-     - No top-level test, because the ports cannot corrupt a stored word.
+     - ``tb/memory_errors``, ``tb/memory_data_errors``,
+       ``buffer/buffer_ecc``, ``egress/egress_errors``
+     - The testbench flips two bits of a stored payload word and of a chain
+       link in the memory models. The word is sent as read with
+       ``data_error``, the broken link ends its fragment's data, and each
+       counts in ``ECC_UNCORRECTABLE`` with its interrupt cause.
    * - Correctable memory error
-     - ``buffer/buffer_ecc``
-     - No top-level test, for the same reason.
+     - ``tb/memory_errors``, ``tb/memory_data_errors``, ``buffer/buffer_ecc``
+     - One flipped bit in a payload word and in a link. The event is sent
+       unchanged, with ``ECC_CORRECTED`` and its interrupt cause.
    * - Double free
      - ``buffer/buffer_double_free``
      - No top-level test. Only a faulty block frees a cell twice.
    * - Leak
-     - ``buffer/buffer_leak``, ``csr/csr_all``
-     - No top-level test. Only a memory error can leave a cell behind.
+     - ``tb/memory_errors``, ``buffer/buffer_leak``, ``csr/csr_all``
+     - The cells cut off by a broken link are counted in ``LEAKED_CELLS``
+       with the ``LEAK`` cause at the next drain, ``FREE_CELLS`` is whole
+       again, a new configuration is accepted, and 40 events after it are
+       checked by the model.
    * - Error queue full
      - ``tb/err_queue_full``, ``csr/csr_errq``
      - 73 orphans against a queue of 64: ``ERR_COUNT``, ``ERR_RECORDS_LOST``,
@@ -445,6 +489,10 @@ must be reached for its test to pass, so a run that misses it fails.
      - ``tb/space_no_stall``
    * - A timeout record checked against its deadline
      - ``tb/timeout_discard``, ``tb/timeout_forward``, ``tb/timeout_long``
+   * - An out-of-order open in a random run
+     - ``tb/id_order_loss``
+   * - A port held by a retry for an out-of-order place
+     - ``tb/id_order_full_lossless``
 
 ``tb/race`` prints how many of its events completed and how many timed out,
 but it does not require both.
@@ -459,5 +507,6 @@ close that event within the wait, but a fault that shows only near the
 longest deadline is not covered. The close window is measured for a
 100,000-cycle timeout and for the shortest one. Throughput is measured over the required 200,000 cycles.
 Statistics are never run to their wrap, and ``BUSY_TIME`` never to its
-saturation. Memory errors, double frees and leaks cannot be made at the ports
-and are covered by unit tests only.
+saturation. Memory errors and leaks are made by flipping bits in the memory
+models, not at the ports. Double frees are covered by unit tests only,
+because only a faulty block frees a cell twice.
