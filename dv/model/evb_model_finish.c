@@ -56,44 +56,135 @@ static int has_outcome(const model_event *event)
     return event->sent || event->record_type == 1;
 }
 
-/* A closed event of the class, at least as new, could have closed before the lookup */
-static int late_by_watermark(const model_fragment *fragment)
+/* Events with an outcome in the order of their earliest close and of their
+ * earliest open, for the watermark and the newest opened ID of a class. Both
+ * move only forward, so they are folded in time order. */
+static int *close_order;
+static int *open_order;
+static long long *open_time;
+static int close_count;
+static int open_count;
+static long long *sort_close_time;
+static const long long *sort_keys;
+
+static int compare_keys(const void *a, const void *b)
 {
-    int index;
+    long long left = sort_keys[*(const int *)a];
+    long long right = sort_keys[*(const int *)b];
 
-    for (index = 0; index < evb_model.event_count; index++) {
-        const model_event *event = &evb_model.events[index];
-
-        if (event->run != fragment->run || !has_outcome(event) || event->cls != fragment->cls) {
-            continue;
-        }
-        if (id_newer_or_equal(event->id, fragment->id) &&
-            event->close_lo <= fragment_lookup_hi(fragment)) {
-            return 1;
-        }
-    }
-    return 0;
+    return left < right ? -1 : left > right;
 }
 
-/* An event of the class more than 2^30 newer could have opened before the lookup */
-static int late_by_span(const model_fragment *fragment)
+/* Class of the first fragment filed under an event */
+static int event_first_class(const model_event *event)
 {
-    int index;
+    int port;
 
-    for (index = 0; index < evb_model.event_count; index++) {
-        const model_event *event = &evb_model.events[index];
-        uint32_t ahead = event->id - fragment->id;
-        int cls = event->sent ? event->cls : event->record_type ? event->record_cls : -1;
-
-        if (event->run != fragment->run || !has_outcome(event) || cls != fragment->cls ||
-            ahead <= 0x40000000u || ahead >= 0x80000000u) {
-            continue;
-        }
-        if (event_open_lo(event) <= fragment_lookup_hi(fragment)) {
-            return 1;
+    for (port = 0; port < MAX_PORTS; port++) {
+        if (event->candidates[port].count) {
+            return evb_model.fragments[event->candidates[port].items[0]].cls;
         }
     }
-    return 0;
+    return event->has_accept ? event->accept_cls : -1;
+}
+
+static void sort_outcomes(void)
+{
+    long long *close_time;
+    int index;
+
+    close_order = (int *)calloc((size_t)evb_model.event_count + 1, sizeof(int));
+    open_order = (int *)calloc((size_t)evb_model.event_count + 1, sizeof(int));
+    open_time = (long long *)calloc((size_t)evb_model.event_count + 1, sizeof(long long));
+    close_time = (long long *)calloc((size_t)evb_model.event_count + 1, sizeof(long long));
+    close_count = 0;
+    open_count = 0;
+    for (index = 0; index < evb_model.event_count; index++) {
+        const model_event *event = &evb_model.events[index];
+
+        open_time[index] = event_open_lo(event);
+        close_time[index] = event->close_lo;
+
+        /* A lossy event that may have been dropped at its open closes there */
+        if (!has_outcome(event) && !event->lossless && (event->data_driven || event->has_accept) &&
+            open_time[index] != NEVER_CYCLE) {
+            close_time[index] = open_time[index];
+            close_order[close_count++] = index;
+        }
+        if (has_outcome(event)) {
+            close_order[close_count++] = index;
+            open_order[open_count++] = index;
+        }
+    }
+    sort_keys = close_time;
+    qsort(close_order, (size_t)close_count, sizeof(int), compare_keys);
+    sort_keys = open_time;
+    qsort(open_order, (size_t)open_count, sizeof(int), compare_keys);
+    sort_close_time = close_time;
+}
+
+static void free_outcomes(void)
+{
+    free(close_order);
+    free(open_order);
+    free(open_time);
+    free(sort_close_time);
+    close_order = open_order = NULL;
+    open_time = sort_close_time = NULL;
+}
+
+/* Newest ID of the fragment's class over the closes or opens that may come before its lookup */
+static int fold_newest(const model_fragment *fragment, int closes, uint32_t *newest)
+{
+    long long until = fragment_lookup_hi(fragment);
+    int have = 0;
+    int k;
+
+    for (k = 0; k < (closes ? close_count : open_count); k++) {
+        int index = closes ? close_order[k] : open_order[k];
+        const model_event *event = &evb_model.events[index];
+        long long time = closes ? sort_close_time[index] : open_time[index];
+        int cls = has_outcome(event) ? event->cls : event_first_class(event);
+
+        if (time > until) {
+            break;
+        }
+        if (event->run != fragment->run || cls != fragment->cls) {
+            continue;
+        }
+
+        /* The header that met a dropped event first was not late by that drop */
+        if (closes && !has_outcome(event) && index == fragment->event &&
+            fragment_lookup_lo(fragment) <= open_time[index]) {
+            continue;
+        }
+        if (!have || id_newer(event->id, *newest)) {
+            *newest = event->id;
+            have = 1;
+        }
+    }
+    return have;
+}
+
+/* The class's watermark may have reached the fragment's ID before its lookup */
+static int late_by_watermark(const model_fragment *fragment)
+{
+    uint32_t watermark = 0;
+
+    return fold_newest(fragment, 1, &watermark) && id_newer_or_equal(watermark, fragment->id);
+}
+
+/* The class's newest opened ID may have been more than 2^30 ahead at the lookup */
+static int late_by_span(const model_fragment *fragment)
+{
+    uint32_t newest = 0;
+    uint32_t ahead;
+
+    if (!fold_newest(fragment, 0, &newest)) {
+        return 0;
+    }
+    ahead = newest - fragment->id;
+    return ahead > 0x40000000u && ahead < 0x80000000u;
 }
 
 /* An earlier fragment of the same port was accepted into this event */
@@ -429,6 +520,7 @@ int evb_model_finish(void)
     }
 
     /* Every fragment ends in exactly one outcome, decided in arrival order per port */
+    sort_outcomes();
     {
         port_history history[MAX_PORTS];
         int port;
@@ -455,6 +547,7 @@ int evb_model_finish(void)
             free(history[port].possible.items);
         }
     }
+    free_outcomes();
 
     model_settle_out_of_order();
     settle_leaks();

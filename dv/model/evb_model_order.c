@@ -76,13 +76,14 @@ static int entry_class(const model_event *event)
     return -1;
 }
 
-/* Every fragment of the event may have been dropped as refused */
+/* Some fragment of the event may have been dropped as refused, and for certain
+ * when the first header looked up can only have been refused */
 static int refused_event(const model_event *event, int *certain)
 {
+    const model_fragment *first = NULL;
     int any = 0;
     int port;
 
-    *certain = 1;
     for (port = 0; port < MAX_PORTS; port++) {
         int k;
 
@@ -90,15 +91,15 @@ static int refused_event(const model_event *event, int *certain)
             const model_fragment *fragment =
                 &evb_model.fragments[event->candidates[port].items[k]];
 
-            if (!(fragment->disposition & DISP_REFUSED)) {
-                continue;
+            if (fragment->disposition & DISP_REFUSED) {
+                any = 1;
             }
-            any = 1;
-            if (fragment->disposition != DISP_REFUSED) {
-                *certain = 0;
+            if (!first || fragment_lookup_lo(fragment) < fragment_lookup_lo(first)) {
+                first = fragment;
             }
         }
     }
+    *certain = first && first->disposition == DISP_REFUSED;
     return any;
 }
 

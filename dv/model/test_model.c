@@ -933,6 +933,21 @@ static void test_out_of_order(void)
         }
         expect("events across the wrap are allowed", bad == 0 && evb_model_finish() == 0);
         expect("OUT_OF_ORDER_OPENS is 0 across the wrap", stat_is(0x5A0, 0));
+
+        /* The watermark after the steps is 0xC0000000, so 0xFFFFFFFE is not late */
+        order_setup(0x17, 600);
+        for (n = 0; n < 3; n++) {
+            make_fragment(&newest[0], 0, ids[n], 7, 3, 5);
+            make_fragment(&newest[1], 0, ids[n], 7, 2, 6);
+            send_timed(0, &newest[0]);
+            send_timed(1, &newest[1]);
+            emit_pair(ids[n], &newest[0], &newest[1], 0);
+            cycle += 100;
+        }
+        make_fragment(&newest[0], 0, ids[3], 7, 3, 5);
+        send_timed(0, &newest[0]);
+        cycle += 100;
+        expect("event 0xFFFFFFFE dropped after the steps is reported", evb_model_finish() != 0);
     }
 
     /* Lossless: eight places taken, the ninth header waits for the first to leave */
