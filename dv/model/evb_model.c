@@ -406,13 +406,15 @@ long long fragment_lookup_lo(const model_fragment *fragment)
 }
 
 /* Latest lookup of a header. A header whose port kept tready high after its
- * word 2 was not answered retry, so its lookup ended in time. */
+ * word 2 was not answered retry, so its lookup ended in time. A header that
+ * may have been answered retry is judged again when it is sent again, which
+ * can be any time later. */
 long long fragment_lookup_hi(const model_fragment *fragment)
 {
-    if (fragment->word2_cycle >= 0 && !fragment->lookup_held) {
-        return fragment->word2_cycle + OPEN_LATENCY;
+    if (fragment->word2_cycle < 0) {
+        return fragment->last_cycle + CLOSE_MARGIN;
     }
-    return fragment->last_cycle + CLOSE_MARGIN;
+    return fragment->lookup_held ? NEVER_CYCLE : fragment->word2_cycle + OPEN_LATENCY;
 }
 
 /* Input timing reported by the testbench */

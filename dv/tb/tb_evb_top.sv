@@ -117,6 +117,8 @@ module tb_evb_top;
   int event_keep[NumDests][MaxEventBeats];
   int event_beats[NumDests];
   longint event_first[NumDests];
+  longint offer_first[NumDests];
+  bit offer_open[NumDests];
   longint events_out;
   longint events_out_dest[NumDests];
   longint beats_out_dest[NumDests];
@@ -408,7 +410,7 @@ module tb_evb_top;
     check_event_format(dest, beats);
     for (int i = 0; i < 8 * beats; i++) event_buffer[i] = event_words[dest][i];
     for (int b = 0; b < beats; b++) keep_buffer[b] = event_keep[dest][b];
-    status = evb_model_event(dest, event_buffer, keep_buffer, beats, event_first[dest], cycle);
+    status = evb_model_event(dest, event_buffer, keep_buffer, beats, offer_first[dest], cycle);
     if (status != 0) begin
       tb_fail($sformatf(
               "model refused event 0x%08h on dest %0d: %s", event_id, dest, evb_model_message()));
@@ -510,6 +512,7 @@ module tb_evb_top;
       end
       foreach (links[p]) links[p].abort();
       foreach (event_beats[d]) event_beats[d] = 0;
+      foreach (offer_open[d]) offer_open[d] = 1'b0;
       trig_holding = 1'b0;
       frag_tvalid <= '0;
       frag_tlast <= '0;
@@ -665,8 +668,14 @@ module tb_evb_top;
         last_accept_cycle = cycle;
       end
 
-      // Event beats
+      // Event beats, and the cycle each event was first offered, which the
+      // model takes as the latest cycle of its close
       for (int d = 0; d < NumDests; d++) begin
+        if (evt_tvalid[d] && !offer_open[d]) begin
+          offer_open[d]  = 1'b1;
+          offer_first[d] = cycle;
+        end
+        if (evt_tvalid[d] && evt_tready[d] && evt_tlast[d]) offer_open[d] = 1'b0;
         if (evt_tvalid[d] && evt_tready[d]) begin
           progress = 1'b1;
           if (event_beats[d] == 0) event_first[d] = cycle;
