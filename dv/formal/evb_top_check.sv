@@ -357,7 +357,8 @@ module evb_top_check
   // ----------------------------------------------------------------------
 
   // Follow one completed event whose outputs are idle and ready, from the
-  // rise of its complete flag to its first beat
+  // rise of its complete flag to its first beat. The age counts from the
+  // cycle after the rise, so a beat in the cycle EmitBound after it passes.
   logic [NumHandles-1:0] complete_q;
   logic [NumHandles-1:0] rising;
   wait_count_t waiting_q;
@@ -440,14 +441,15 @@ module evb_top_check
         watch_handle_q <= arm_handle;
         watch_age_q    <= '0;
       end else if (watch_q) begin
-        if (watch_lost || (watch_taken_q && evt_tvalid_o[watch_dest_q])) begin
+        if (watch_lost || (watch_take && evt_tvalid_o[watch_take_dest]) ||
+            (watch_taken_q && evt_tvalid_o[watch_dest_q])) begin
           watch_q <= 1'b0;
         end
         if (watch_take) begin
           watch_taken_q <= 1'b1;
           watch_dest_q  <= watch_take_dest;
         end
-        if (watch_age_q <= age_t'(EmitBound)) begin
+        if (watch_age_q < age_t'(EmitBound)) begin
           watch_age_q <= watch_age_q + 1'b1;
         end
       end
@@ -556,7 +558,7 @@ module evb_top_check
   end
 
   if (Part == 0 || Part == 5) begin : gen_emit
-    `EVB_PROVE(EmitWithinBound, !watch_q || (watch_age_q <= age_t'(EmitBound)))
+    `EVB_PROVE(EmitWithinBound, !watch_q || (watch_age_q < age_t'(EmitBound)))
   end
 
   // Reach the paths that the checks follow

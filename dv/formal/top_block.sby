@@ -1,0 +1,14 @@
+[options]
+mode bmc
+depth 64
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL -DEVB_BUILD_FORMAL -I rtl -I formal -y rtl -y formal --libext .sv --top evb_top rtl/evb_top.sv formal/evb_top_bind.sv
+prep -top evb_top
+
+[files]
+rtl rtl
+formal dv/formal
