@@ -47,6 +47,103 @@ Two techniques keep the larger units within the limit of a job:
 Every proof starts in reset. The reset input is free after the first cycle,
 so a reset in mid-operation is part of every proof.
 
+Block properties
+----------------
+
+Five properties are stated for the block as a whole. They are checked by
+``evb_top_check``, which ``dv/formal/evb_top_bind.sv`` binds into ``evb_top``.
+The checker reads the nets between the units and, for the cells in flight,
+the pending total of the cell allocator. It keeps its own record of every
+cell, every handle and every fragment of a lossless event, so the formal
+build and the full build use the same code. Its ``Part`` parameter, set by
+``EVB_TOP_PART``, selects one property. A job that sets nothing checks all
+five.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Property
+     - Assertions
+     - Statement
+   * - Cells
+     - ``CellTakenOnlyWhenFree``, ``CellFreedOnlyWhenHeld``,
+       ``CellsHeldMatchAllocated``, ``CellsTotal``, ``LeakCheckWhileIdle``
+     - A cell is taken only while no user holds it and freed only while one
+       does, two frees of one cycle name different cells, the allocated
+       count follows the takes and frees (three and four cycles late), and
+       the free, allocated and pending counts total the cells of the buffer.
+       The leak check runs only while the allocator is idle.
+   * - Fragments
+     - ``FragmentEndsOnce``, ``FragmentInItsClose``, ``FragmentSentOnce``,
+       ``FragmentRecordedOnce``, ``FragmentsOutBeforeReuse``
+     - A fragment of a lossless event that ends while its event is open ends
+       once, is in the received mask of the close record, and leaves exactly
+       once: its descriptor is read once by the output that sends the event,
+       or it is named in the error record of the discarded event. A handle
+       is not opened again while a fragment of its last event has not left.
+       A fragment that ends in the cycle of the commit may fall on either
+       side, as the interface specification allows.
+   * - Space
+     - ``NoStallForSpace``
+     - While a port offers a cell of an accepted fragment, the buffer has a
+       free cell or one on its way back to the free lists.
+   * - ID order
+     - ``IdOrderPerDest``
+     - A destination takes the events of an ID-ordered class in ascending
+       ID order (serial arithmetic), out-of-order opens included. The record
+       of the last ID is dropped at a run start and when a header or accept
+       carries an ID more than 2^30 newer, because the table may then clear
+       the class's watermark.
+   * - Emission bound
+     - ``EmitWithinBound``
+     - An event of a completion-ordered class that completes while every
+       output is idle and nothing else is closed and waiting sends its first
+       beat no later than 24 cycles after its complete flag rises, as long
+       as every ``tready`` stays high and no other event closes meanwhile.
+
+The proof of ``evb_top`` starts in reset and constrains only its inputs:
+every stream source holds ``tvalid`` and its data until the transfer, and
+the APB master keeps to the setup and access phases. Fragments, accepts,
+register writes (the configuration included), run starts, resets and
+``tready`` of the outputs are otherwise free. The configuration is therefore
+set by register writes in the trace, as software sets it.
+
+The properties need long traces. A bounded check of ``evb_top`` with the
+first output beat as its target, run outside the jobs, found that the first
+event leaves 27 cycles after reset at the earliest (an empty fragment on
+each of the four ports, the lookups, the close commit, the scheduler and the
+output). The paths that a counterexample of each property needs are longer.
+Their lengths below are estimated from that trace and the pipeline delays of
+the design, not measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Property
+     - Longest path a counterexample needs
+     - Cycles, estimated
+   * - Cells
+     - a row taken, sent, freed, and taken again after the never-used rows
+       of its bank (32 cells)
+     - about 60
+   * - Fragments
+     - an event sent and its handle opened again
+     - about 45
+   * - Space
+     - every cell held by admitted events with one more fragment waiting
+     - about 60
+   * - ID order
+     - two events of one ID-ordered class taken by one destination, the
+       second 16 cycles after its close
+     - about 55
+   * - Emission bound
+     - a completion followed by 25 cycles without a beat
+     - about 45
+
+The job ``top_block`` checks all five to 64 cycles, which covers these paths.
+
 Proofs
 ------
 
@@ -59,6 +156,11 @@ gives their outcome and time from a second run of those jobs with a limit of
 times vary from run to run. A bounded proof checks every input sequence up to
 the depth given, counted in cycles from reset. An unbounded proof holds for
 every reachable state.
+
+The jobs that finish within about five minutes are listed in
+``dv/formal/ci_proofs.txt`` and run in CI. The others run only in
+``make formal``. Of the jobs for the block properties, ``write_steer_takes``
+is in that list and ``top_block`` is not.
 
 .. list-table::
    :header-rows: 1
@@ -85,8 +187,8 @@ every reachable state.
      - ``evb_alloc_bank`` (``alloc_bank_lazy``)
      - PDR
      - unbounded
-     - undecided [1]_
-     - over 900 s [2]_
+     - pass
+     - 782 s [3]_
    * - With legal frees: a row is never handed out while its user holds it,
        and a legal free is never flagged as a double free.
      - ``evb_alloc_bank``, prefetch depth of 2 (``alloc_bank_owner``)
@@ -149,8 +251,8 @@ every reachable state.
      - ``evb_timeout`` (``timeout_bound``)
      - BMC
      - 16 cycles
-     - undecided [1]_
-     - over 900 s [2]_
+     - pass
+     - 581 s [3]_
    * - A handle is never given to an open while an earlier open holds it,
        a release returns only a held handle, and the free count equals the
        handles not held.
@@ -212,9 +314,25 @@ every reachable state.
      - 12 cycles
      - pass
      - 379 s [2]_
+   * - A take names only a bank with a prefetched row, and at most two
+       banks are taken per cycle.
+     - ``evb_write_steer`` (``write_steer_takes``)
+     - PDR
+     - unbounded
+     - pass
+     - 46 s [3]_
+   * - The five block properties (`Block properties`_): cells, fragments,
+       space, ID order and the emission bound.
+     - ``evb_top`` (``top_block``)
+     - BMC
+     - 64 cycles
+     - undecided [1]_
+     - over 4,500 s [3]_
 
 .. [1] The solver neither proved nor refuted the property within the limit.
 .. [2] From the second run, with a limit of 900 seconds.
+.. [3] From a run with two jobs at a time (``FORMAL_JOBS=2``) on the same
+   shared machine, at a load average of about 50.
 
 The offer interval of 6 cycles covers the way of a close into its queue (3
 cycles), up to two refills of the round robin when the class owes bytes, and
@@ -249,10 +367,116 @@ each ID once, when its event joins, and keep the result in an age matrix of
 their own, because the solver stalled on the compares of every pair at every
 offer.
 
+Block properties and unit proofs
+--------------------------------
+
+A block property that is split over the units holds only if every
+assumption of a unit proof is proved as an assertion of the unit that drives
+the input. The table gives, for each block property, the assertions it rests
+on, the unit that owns each, and the job that proves it. The assumptions of a
+unit job are listed in `Assumptions`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 20 22
+
+   * - Block property
+     - Assertion it rests on
+     - Unit
+     - Job and result
+   * - Cells
+     - Every row of a bank is in exactly one place, and the counts total the
+       rows of the bank, for any frees.
+     - ``evb_alloc_bank``
+     - ``alloc_bank_rows`` and ``alloc_bank_lazy`` pass
+   * -
+     - A row is never handed out while its user holds it.
+     - ``evb_alloc_bank``
+     - ``alloc_bank_owner`` pass
+   * -
+     - The free, allocated and pending totals follow the banks and total
+       the cells of the buffer.
+     - ``evb_cell_alloc``
+     - ``cell_alloc_free``, ``cell_alloc_alloc``, ``cell_alloc_pending``,
+       ``cell_alloc_sum`` pass
+   * -
+     - A take names only a bank with a prefetched row
+       (``TakeOnlyAvailable``), at most two per cycle (``TakeAtMostTwo``).
+       Assumed by the bank and the cell total proofs.
+     - ``evb_write_steer``
+     - ``write_steer_takes`` pass
+   * -
+     - A user frees only cells it holds, each once (``CellFreedOnlyWhenHeld``).
+       Assumed by ``alloc_bank_owner``.
+     - ``evb_top``
+     - ``top_block`` undecided
+   * -
+     - The leak check, and so the reinit of the banks, runs only while the
+       allocator is idle (``LeakCheckWhileIdle``). Assumed by the bank and
+       the cell total proofs.
+     - ``evb_top``
+     - ``top_block`` undecided
+   * -
+     - Frees that reach a bank fit its push buffer. Assumed by the bank
+       proofs.
+     - ``evb_cell_alloc``
+     - none
+   * - Fragments
+     - ``FragmentEndsOnce``, ``FragmentInItsClose``, ``FragmentSentOnce``,
+       ``FragmentRecordedOnce``, ``FragmentsOutBeforeReuse``. Not split.
+     - ``evb_top``
+     - ``top_block`` undecided
+   * - Space
+     - ``NoStallForSpace``. Not split.
+     - ``evb_top``
+     - ``top_block`` undecided
+   * - ID order
+     - ``IdOrderPerDest``
+     - ``evb_top``
+     - ``top_block`` undecided
+   * -
+     - No event is taken while an older event of its class and destination
+       waits, out-of-order opens included, for one class on one destination.
+     - ``evb_sched``
+     - ``sched_order`` (see `Proofs`_)
+   * -
+     - Every ID-ordered queue offers its oldest event and dispatches in
+       ascending ID order.
+     - ``evb_sched_queues``
+     - ``sched_queue_order`` (see `Proofs`_)
+   * - Emission bound
+     - ``EmitWithinBound``
+     - ``evb_top``
+     - ``top_block`` undecided
+   * -
+     - A completion-ordered close at an idle destination is offered 2 cycles
+       after the close.
+     - ``evb_sched``
+     - ``sched_idle`` pass
+   * -
+     - A complete handle is committed and its close record sent within a
+       fixed number of cycles.
+     - ``evb_timeout``, ``evb_table_close``
+     - none
+   * -
+     - An output takes an offer while idle and sends the event header beat
+       in the next cycle.
+     - ``evb_egress``
+     - none
+
+The unit proofs cover the cells property only in part. Its two assumptions
+that come from ``evb_top`` rest on the bounded block job, and the push buffer
+assumption is not proved, so the cell property is not proved at any depth
+beyond that of ``top_block``. The other four properties are not split into
+unit proofs that close: each rests on ``top_block`` alone.
+
 Assumptions
 -----------
 
 Each assumption states what a neighbour of the unit guarantees.
+
+The write steer proof assumes nothing of its inputs, because its takes
+follow from the prefetched banks of the same cycle.
 
 The free-list bank proofs assume what the cell allocator guarantees: a take
 only while a row is available, frees that fit the push buffer, and a reinit
@@ -324,24 +548,23 @@ The following properties are checked in simulation only, or not at all:
   accepted after the commit were not proved. Handle ownership is proved for
   the handle pool alone, to a bounded depth, and PDR did not finish the
   unbounded proof within five minutes.
-* ``evb_top``: the cell count total, no stall of an admitted event for space,
-  ID order per destination and the bound from completion to the first output
-  beat. A bounded check of the cell totals at the top level, with the
-  fragment inputs free and the registers at their reset values, was tried.
-  Building its proof model took longer than 15 minutes, so it reached no
-  depth and is not part of the jobs. The cell totals and the offer bound are
-  proved on their units instead.
+* The five block properties on ``evb_top``. The BMC of ``top_block``
+  reached 27 cycles without a counterexample within 4,500 seconds, which is
+  short of the paths that `Block properties`_ lists, so the job ends
+  undecided and fails ``make formal``. Building its proof model alone took
+  15 minutes on the shared machine, and each cycle from the 20th on took
+  several minutes more. With the default limit of 300 seconds the job ends
+  before its model is built. The unit proofs do not close the chain for any
+  of the five (see `Block properties and unit proofs`_). The same checks
+  hold as concurrent assertions in the top-level tests.
 * ID order per destination for more than one class or destination at the
   scheduler level. ``sched_order`` narrows the traffic to one queue, and the
   interaction of queues in the shared set is proved in ``sched_queue_order``
   only.
 * The lazy-initialization bank proof (``alloc_bank_lazy``) and the expiry
-  bound (``timeout_bound``) ended undecided within 900 seconds in these
-  runs. The BMC of the expiry bound had reached 15 cycles without a
-  counterexample. Both passed before, and the close commit pipeline has
-  since changed, so the bound of 6 pipeline cycles should be checked again.
-* Every accepted lossless fragment appearing exactly once is left to the
-  scoreboard of the top-level testbench.
+  bound (``timeout_bound``) passed within 900 seconds in the last run, after
+  ending undecided in an earlier one. On a busy machine they can end either
+  way within that limit.
 * The scheduler bound for an event that waits behind events of other classes,
   which depends on the round-robin quanta and the event sizes.
 
@@ -376,6 +599,8 @@ concurrent assertions under the simulator:
      - handle pool
    * - ``timeout``
      - close commit
+   * - ``tb``
+     - block properties (``dv/formal/top_checks.f``)
 
 The row placement check of a bank grows with the square of the bank size, so
 it runs only where a bank holds 16 rows or fewer. The other bank checks run at
