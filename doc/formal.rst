@@ -549,9 +549,10 @@ The following properties are checked in simulation only, or not at all:
   the handle pool alone, to a bounded depth, and PDR did not finish the
   unbounded proof within five minutes.
 * The five block properties on ``evb_top``. The BMC of ``top_block``
-  reached 27 cycles without a counterexample within 4,500 seconds, which is
-  short of the paths that `Block properties`_ lists, so the job ends
-  undecided and fails ``make formal``. Building its proof model alone took
+  reached 27 cycles without a counterexample within 4,500 seconds, in a run
+  made before the out-of-order opens were added to the ID lane and the
+  scheduler. That is short of the paths that `Block properties`_ lists, so
+  the job ends undecided and fails ``make formal``. Building its proof model alone took
   15 minutes on the shared machine, and each cycle from the 20th on took
   several minutes more. With the default limit of 300 seconds the job ends
   before its model is built. The unit proofs do not close the chain for any
