@@ -742,21 +742,25 @@ endtask
 // Trailer-in to header-out latency
 task automatic test_latency();
   int events;
-  longint target_id;
-  longint earlier;
+  longint ordinary_max;
   tb_frag frag;
   longint start;
   if (!$value$plusargs("events=%d", events)) events = 40;
   note("completion order, idle destinations, one event at a time");
   latency_enable = 1'b1;
   for (int e = 0; e < events; e++) begin
-    plan_event(32'(50 + e), 0, AllPorts, 0, 64, random_bcid());
+    plan_event(32'(50 + e), 0, AllPorts, 1, 64, random_bcid());
     wait_events(events_out + 1);
     wait_cycles(40);
   end
+  ordinary_max = latency_max;
+  print_figure("latency_ordinary", real'(ordinary_max), "target<=24",
+               ordinary_max <= LatencyTarget, 1'b1);
 
-  // Sixteen empty fragments ending in the same cycle
-  earlier = latency_max;
+  // Offer sixteen empty fragments in the same cycle. Their trailers are held
+  // until the table has answered each header, so the count starts at the
+  // transfer of the last trailer.
+  note("sixteen empty fragments offered in the same cycle");
   latency_max = 0;
   start = cycle + 50;
   for (int p = 0; p < NumPorts; p++) begin
@@ -764,13 +768,26 @@ task automatic test_latency();
     frag.not_before = start;
   end
   wait_events(events_out + 1);
-  if (last_tlast[32'd900] != start + 3) begin
-    tb_fail($sformatf("empty fragments ended at %0d, planned %0d", last_tlast[32'd900], start + 3));
+
+  // Check that every header was taken at once and no trailer came early
+  for (int p = 0; p < NumPorts; p++) begin
+    if (link_first_cycle(p) != start) begin
+      tb_fail($sformatf("port %0d took word 0 at %0d, offered at %0d", p, link_first_cycle(p),
+                        start));
+    end
+    if (links[p].last_end < start + 3) begin
+      tb_fail($sformatf("port %0d took its trailer at %0d, before word 3 could be offered",
+                        p, links[p].last_end));
+    end
   end
+  if (last_tlast[32'd900] < start + 3) begin
+    tb_fail($sformatf("empty fragments ended at %0d, offered from %0d", last_tlast[32'd900],
+                      start + 3));
+  end
+  note($sformatf("last empty trailer taken %0d cycles after it was offered",
+                 last_tlast[32'd900] - (start + 3)));
   print_figure("latency_empty_same_cycle", real'(latency_max), "target<=24",
                latency_max <= LatencyTarget, 1'b1);
-  if (earlier > latency_max) latency_max = earlier;
-  print_figure("latency_max", real'(latency_max), "target<=24", latency_max <= LatencyTarget, 1'b1);
   if (latency_events != longint'(events + 1)) begin
     tb_fail($sformatf("latency measured on %0d events of %0d", latency_events, events + 1));
   end
