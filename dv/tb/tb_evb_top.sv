@@ -222,6 +222,7 @@ module tb_evb_top;
   bit err_poll_enable;
   int err_poll_gap;
   longint err_next_poll;
+  bit err_poll_busy;
 
   // Buffers handed to the model
   int frag_buffer[MaxFragWords];
@@ -957,12 +958,23 @@ module tb_evb_top;
     end
   endtask
 
+  // Turn polling off and wait until a drain that has already started ends,
+  // because it holds the register port for several accesses
+  task automatic stop_error_poller();
+    err_poll_enable = 1'b0;
+    while (err_poll_busy) @(posedge clk);
+    apb_lock();
+    apb_locked = 1'b0;
+  endtask
+
   initial begin : error_poller
     int popped;
     forever begin
       @(posedge clk);
       if (err_poll_enable && rst_n && edges_since_release > 3 && cycle >= err_next_poll) begin
+        err_poll_busy = 1'b1;
         drain_records(popped);
+        err_poll_busy = 1'b0;
         err_next_poll = cycle + err_poll_gap;
       end
     end
