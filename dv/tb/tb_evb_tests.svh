@@ -791,29 +791,6 @@ task automatic test_latency();
   end
 endtask
 
-// One destination at full rate
-task automatic test_egress_rate();
-  int events;
-  int length;
-  longint span;
-  real rate;
-  real target;
-  if (!$value$plusargs("events=%d", events)) events = 16;
-  if (!$value$plusargs("length=%d", length)) length = int'(MaxPayloadWords);
-  note($sformatf(
-       "%0d events of %0d fragments of %0d words to one destination", events, NumPorts, length));
-  cfg_write(RegDestEnable, 32'h1);
-  for (int e = 0; e < events; e++) plan_event(32'(1 + e), 0, AllPorts, length, length, 40 + e);
-  wait_drained();
-  span   = last_beat_dest[0] - first_beat_dest[0] + 1;
-  rate   = real'(payload_bytes_dest[0]) / real'(span);
-  target = real'(payload_bytes_dest[0]) / real'(beats_out_dest[0]);
-  $display("FIGURE egress_rate_bytes_per_cycle %0.3f target>=%0.3f %s (%0d beats in %0d cycles)",
-           rate, target, rate >= target ? "PASS" : "FAIL", beats_out_dest[0], span);
-  if (rate < target) tb_fail("egress rate misses its target");
-  expect_event_count(0, events);
-endtask
-
 // Operating points set through the registers
 task automatic test_sweep();
   int port_counts[2];

@@ -1191,6 +1191,7 @@ module tb_evb_top;
 
   `include "tb_evb_tests.svh"
   `include "tb_evb_plan_tests.svh"
+  `include "tb_evb_target_tests.svh"
 
   // Test selection
   initial begin : main
