@@ -1,4 +1,4 @@
-// Output rate tests
+// Output rate and interrupt clear tests
 
 // Output rate monitor
 bit rate_watch = 1'b0;
@@ -174,4 +174,306 @@ task automatic test_egress_rate();
   end
   print_figure("egress_four_total_bytes_per_cycle", total_rate,
                $sformatf("target>=%0.4f", total_target), total_rate >= total_target);
+endtask
+
+// Interrupt cause raised in the cycle of the write that clears it
+localparam int unsigned RaceLead = 40;
+localparam int unsigned RaceSettle = 400;
+localparam int unsigned RaceTrials = 6;
+
+longint race_rise;
+longint race_fall;
+longint race_watch_from = 64'h7FFF_FFFF_FFFF;
+int race_orphan_id;
+longint race_last_start;
+
+// First cycle with irq_o high, and the first low cycle after it
+always @(posedge clk) begin
+  if (rst_n && cycle >= race_watch_from) begin
+    if (irq && race_rise < 0) race_rise = cycle;
+    else if (!irq && race_rise >= 0 && race_fall < 0) race_fall = cycle;
+  end
+end
+
+// Post a write whose access cycle is the given cycle, and wait for it
+task automatic apb_write_at(input logic [ApbAddrW-1:0] addr, input logic [31:0] data,
+                            input longint access, output bit err, output longint seen);
+  apb_lock();
+  if (access - 2 <= cycle) tb_fail($sformatf("write at %0d posted too late, at %0d", access, cycle));
+  apb_request_write = 1'b1;
+  apb_request_addr = addr;
+  apb_request_data = data;
+  apb_request_strb = 4'hF;
+  apb_request_start = access - 2;
+  apb_done = 1'b0;
+  apb_request = 1'b1;
+  while (!apb_done) @(posedge clk);
+  err  = apb_result_err;
+  seen = apb_done_cycle;
+  apb_locked = 1'b0;
+endtask
+
+// Side effect that shows a cause was raised
+function automatic logic [ApbAddrW-1:0] race_counter(int cause);
+  case (cause)
+    IrqEccCorrected: return AddrEccCorrected;
+    IrqEccUncorrectable: return AddrEccUncorrectable;
+    IrqLeak: return AddrLeakedCells;
+    IrqErrRecordLost: return AddrRecordsLost;
+    default: return RegErrCount;
+  endcase
+endfunction
+
+// Store one 16-cell fragment of port 0 behind stalled outputs and damage it
+task automatic race_damage(int cause, int event_id);
+  tb_frag frag;
+  cell_place_t place;
+  cell_place_t next;
+  bit found;
+  bit done;
+  int bits[$];
+  int first_bit;
+  plan_stall_outputs();
+  frag = plan_fragment(0, 32'(event_id), 0, event_id % 3000, FaultFragWords);
+  for (int i = 0; i < int'(FaultFragWords); i++) frag.words[3+i] = fault_word(event_id, i);
+  frag.words[3+FaultFragWords] = crc32_words(frag.words, 0, 3 + FaultFragWords);
+  wait_links_idle();
+  wait_cycles(100);
+  case (cause)
+    IrqEccCorrected: begin
+      find_cell(event_id, 9, place, found);
+      first_bit = rng.range(0, 31);
+      if (found) begin
+        flip_cell_bit(place, word_bit(3) + first_bit);
+        void'(evb_model_memory_fault(1, 0, event_id, 9 * int'(CellWords) + 3, 0));
+      end
+    end
+    IrqEccUncorrectable: begin
+      find_cell(event_id, 10, place, found);
+      if (found) begin
+        flip_cell_bit(place, word_bit(6) + 2);
+        flip_cell_bit(place, word_bit(6) + 21);
+        void'(evb_model_memory_fault(2, 0, event_id, 10 * int'(CellWords) + 6,
+                                     (1 << 2) | (1 << 21)));
+      end
+    end
+    default: begin
+      find_cell(event_id, 9, place, found);
+      if (found) find_cell(event_id, 13, next, found);
+      if (found) begin
+        bits = '{0, 3};
+        flip_link(place, next, bits, done);
+        if (done) void'(evb_model_memory_fault(3, 0, event_id, 9, 0));
+      end
+    end
+  endcase
+endtask
+
+// Plan the stimulus of one cause so that it starts at the returned cycle
+task automatic race_arm(int cause, output longint start);
+  tb_frag frag;
+  case (cause)
+    IrqErrRecord, IrqErrRecordLost: begin
+      start = cycle + RaceLead;
+      frag = plan_fragment(race_orphan_id % NumPorts, 32'(race_orphan_id), 0, 3, 0);
+      frag.not_before = start;
+      race_orphan_id++;
+    end
+    default: begin
+      race_damage(cause, 200 + race_orphan_id);
+      race_orphan_id++;
+      start = cycle + RaceLead;
+      foreach (stall_until[d]) stall_until[d] = start;
+    end
+  endcase
+endtask
+
+// One trial: raise the cause once, with its clearing write at start + offset
+// when offset is given. Return the cycle the cause was raised, -1 if unseen.
+task automatic race_trial(int cause, string name, bit place_write, int offset,
+                          output longint raised, output bit same_cycle);
+  longint start;
+  longint access;
+  bit err;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  logic [31:0] status;
+  bit level;
+  level = cause == IrqErrRecord;
+  same_cycle = 1'b0;
+
+  // Start with the cause clear and the interrupt low
+  if (!level) cfg_write(RegIrqStatus, 32'h1 << cause);
+  reg_read(race_counter(cause), count_before);
+  wait_cycles(4);
+  if (irq) tb_fail($sformatf("%s: irq_o high before the trial", name));
+  race_rise = -1;
+  race_fall = -1;
+  race_watch_from = cycle;
+  race_arm(cause, start);
+  race_last_start = start;
+
+  // Place the write and let the cause settle
+  access = -1;
+  if (place_write) apb_write_at(RegIrqStatus, 32'h1 << cause, start + offset, err, access);
+  if (place_write && err) tb_fail($sformatf("%s: IRQ_STATUS write rejected", name));
+  if (place_write && access != start + offset)
+    tb_fail($sformatf("%s: write access at %0d, planned %0d", name, access, start + offset));
+  wait_links_idle();
+  wait_cycles(RaceSettle);
+  if (cause == IrqLeak) wait_drained();
+  reg_read(race_counter(cause), count_after);
+  reg_read(RegIrqStatus, status);
+  race_watch_from = 64'h7FFF_FFFF_FFFF;
+  raised = race_rise >= 0 ? race_rise - 1 : -1;
+
+  // Judge the outcome against the cycle of the raise
+  if (count_after == count_before && !level) begin
+    tb_fail($sformatf("%s: the stimulus did not raise the cause (counter stays %0d)", name, count_after));
+  end else if (!place_write) begin
+    note($sformatf("%s: raised at start + %0d", name, raised - start));
+    if (raised < 0) tb_fail($sformatf("%s: irq_o never rose", name));
+  end else if (raised < 0) begin
+    tb_fail($sformatf(
+            "%s: counter %0d to %0d but irq_o never rose and IRQ_STATUS is 0x%02h, so the write at %0d cleared a cause raised in its own cycle",
+            name,
+            count_before,
+            count_after,
+            status,
+            access
+            ));
+  end else if (access <= raised || level) begin
+    same_cycle = access == raised;
+    note($sformatf("%s: write at raise %0d cycles, cause %s", name, access - raised,
+                   status[cause] ? "set" : "clear"));
+    if (!status[cause] || race_fall >= 0) begin
+      tb_fail($sformatf(
+              "%s: write at %0d, raised at %0d, IRQ_STATUS 0x%02h, irq_o fell at %0d: the cause must stay set",
+              name,
+              access,
+              raised,
+              status,
+              race_fall
+              ));
+    end
+  end else begin
+    note($sformatf("%s: write %0d cycles after the raise, cause %s", name, access - raised,
+                   status[cause] ? "set" : "clear"));
+    if (status[cause] || race_fall != access + 1) begin
+      tb_fail($sformatf(
+              "%s: write at %0d after the raise at %0d, IRQ_STATUS 0x%02h, irq_o fell at %0d",
+              name,
+              access,
+              raised,
+              status,
+              race_fall
+              ));
+    end
+  end
+  if (level) begin
+    int popped;
+    drain_records(popped);
+  end
+endtask
+
+// Trials around the raise of one cause until the write has met it in its
+// own cycle, once before it and once after it
+task automatic race_cause(int cause, string name);
+  longint raised;
+  int raise_offset;
+  int offset;
+  bit same_cycle;
+  bit hit_same;
+  bit hit_before;
+  bit hit_after;
+  int errors_before;
+  note($sformatf("%s: raise without a clear to find its cycle", name));
+  cfg_write(AddrIrqEnable, 32'h1 << cause);
+  errors_before = errors;
+  race_trial(cause, name, 1'b0, 0, raised, same_cycle);
+  if (raised < 0 || errors != errors_before) return;
+  raise_offset = int'(raised - race_last_start);
+  hit_same = 1'b0;
+  hit_before = 1'b0;
+  hit_after = 1'b0;
+  for (int t = 0; t < int'(RaceTrials); t++) begin
+    if (!hit_same) offset = raise_offset;
+    else if (!hit_after) offset = raise_offset + 1;
+    else if (!hit_before) offset = raise_offset - 1;
+    else break;
+    errors_before = errors;
+    race_trial(cause, name, 1'b1, offset, raised, same_cycle);
+    if (errors != errors_before) return;
+    if (raised >= 0) begin
+      raise_offset = int'(raised - race_last_start);
+      if (same_cycle) hit_same = 1'b1;
+      else if (offset > raise_offset) hit_after = 1'b1;
+      else hit_before = 1'b1;
+    end
+  end
+  if (!hit_same) tb_fail($sformatf("%s: no trial placed the write in the cycle of the raise", name));
+  if (!hit_before || !hit_after)
+    note($sformatf("%s: trials before %0b, after %0b the raise", name, hit_before, hit_after));
+  cfg_write(AddrIrqEnable, 32'h0);
+endtask
+
+// Every cause the top level can raise on demand, each against its clear
+task automatic test_irq_clear_race();
+  localparam int unsigned OpenId = 100_000;
+  bit leak_only;
+  int index;
+  bit err;
+  logic [31:0] value;
+
+  // Keep the register port to the test
+  stop_error_poller();
+  race_orphan_id = 1;
+  leak_only = $test$plusargs("leak");
+  if (!leak_only) begin
+    // Open one event by an accept and keep it open, so older IDs are orphans
+    note("trigger-driven: an accept opens an event that stays open");
+    cfg_write(RegMode, 32'h0);
+    set_class(0, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, 1_000_000);
+    wait_cycles(8);
+    index = add_accept(32'(OpenId), 0, 5);
+    wait_active = 1'b1;
+    while (!accept_sent.exists(index)) @(posedge clk);
+    wait_active = 1'b0;
+    wait_cycles(40);
+    race_cause(IrqErrRecord, "ERR_RECORD");
+
+    // Fill the error queue, so that each further orphan loses its record
+    note("filling the error queue");
+    for (int k = 0; k < int'(ErrorQueueDepth); k++) begin
+      void'(plan_fragment(race_orphan_id % NumPorts, 32'(race_orphan_id), 0, 3, 0));
+      race_orphan_id++;
+    end
+    wait_links_idle();
+    wait_cycles(200);
+    reg_read(RegErrCount, value);
+    if (value != ErrorQueueDepth) tb_fail($sformatf("ERR_COUNT reads %0d, expected full", value));
+    race_cause(IrqErrRecordLost, "ERR_RECORD_LOST");
+
+    // Reset, because the model keeps no lost records
+    plan_reset();
+    stop_error_poller();
+  end
+
+  // Memory errors in one fragment of port 0 at a time. A broken link also
+  // counts an uncorrectable error, so the leak runs as a test of its own.
+  note("memory errors on port 0 and destination 0");
+  map_cell_tiles();
+  cfg_write(RegPortEnable, 32'h1);
+  cfg_write(RegDestEnable, 32'h1);
+  set_class(0, class_ctrl(1, 0, PolicyModulo, 1), 32'h1, 60_000);
+  if (leak_only) begin
+    race_cause(IrqLeak, "LEAK");
+  end else begin
+    race_cause(IrqEccCorrected, "ECC_CORRECTED");
+    race_cause(IrqEccUncorrectable, "ECC_UNCORRECTABLE");
+  end
+  plan_release_outputs();
+  wait_drained();
+  reg_write(RegIrqStatus, 32'h7F, err);
+  err_poll_enable = 1'b1;
 endtask

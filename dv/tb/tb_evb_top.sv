@@ -1291,6 +1291,7 @@ module tb_evb_top;
       "id_order_wrap_loss": test_id_order_wrap_loss();
       "id_order_full_lossless": test_id_order_full_lossless();
       "id_order_full_lossy": test_id_order_full_lossy();
+      "irq_clear_race": test_irq_clear_race();
       default: begin
         tb_fail($sformatf("unknown test %s", test_name));
       end
