@@ -202,8 +202,25 @@ Targets
        16 KiB. ``tb/throughput`` is listed as a known issue.
    * - Latency of at most 24 cycles
      - ``tb/latency``
-     - One event at a time and sixteen empty fragments ending in one cycle.
-       Listed as a known issue.
+     - Counted from the transfer of the last trailer to the transfer of the
+       first header beat, with a completion-ordered class and a ready,
+       idle destination. Two figures are printed: 40 events of ordinary
+       fragments sent one at a time, and sixteen empty fragments offered
+       on every port in one cycle. For the latter every port must take
+       word 0 in the offered cycle, and the held trailers may be taken
+       later.
+   * - Output rate, 128 B per cycle less framing
+     - ``tb/egress_rate``
+     - Each output is measured from its first beat to its last. A cycle
+       with ``tready`` high and no beat counts as idle when the output is
+       inside an event or has an event whose last trailer was taken at
+       least 24 cycles before, because the wait from a close to the first
+       beat belongs to the latency target. The payload bytes per beat and
+       idle cycle are compared with the payload bytes per beat. One run
+       sends 16 events of 16 fragments of 16 KiB to one destination, and
+       a second holds 24 events of 16 fragments of 4 KiB behind four
+       stalled outputs, releases them together and sends 8 more, with the
+       sum over the four outputs as its figure.
    * - Timeout no earlier than the deadline and at most 300 cycles after it
      - ``tb/timeout_discard``, ``tb/timeout_forward``, ``tb/timeout_long``,
        ``timeout/timeout_commit``
@@ -390,9 +407,24 @@ Requests that meet
      - No top-level test, because the ports cannot place an increment in a
        given cycle.
    * - Interrupt cause raised in the same cycle as its clearing write
-     - No test.
-     - The cycle of a cause cannot be placed from the ports, and the
-       register-block test does not raise a cause under a write.
+     - ``tb/irq_clear_race``, ``tb/irq_clear_race_leak``
+     - A first trial raises the cause with only that cause enabled and
+       finds its cycle from the rise of ``irq_o``. Later trials repeat the
+       stimulus with the clearing write's access cycle placed on that
+       cycle, one after it and one before it, and each is judged by the
+       cycle in which ``irq_o`` rose. A write in the raise cycle or before
+       must leave the cause set, one after it must clear it. A cause whose
+       counter moved while ``irq_o`` never rose was cleared in its own
+       cycle. ``ERR_RECORD`` is raised by an orphan, ``ERR_RECORD_LOST`` by
+       an orphan with the queue full, ``ECC_CORRECTED`` and
+       ``ECC_UNCORRECTABLE`` by one and two flipped data bits of a stored
+       cell, and ``LEAK`` by two flipped bits of a chain link, in a test of
+       its own because the broken link also counts in
+       ``ECC_UNCORRECTABLE``. ``CFG_REJECT``
+       is raised only by a rejected write on the same register port, so it
+       never meets a clear. ``DOUBLE_FREE`` has no top-level test, because
+       no stimulus at the ports or in the stored bits makes the block free
+       a cell twice.
    * - Error record arriving while the queue is full
      - ``tb/err_queue_full``, ``csr/csr_errq``
      - The record is lost and counted.
