@@ -13,6 +13,7 @@ longint rate_first[NumDests];
 longint rate_last[NumDests];
 longint rate_beats[NumDests];
 longint rate_idle[NumDests];
+longint rate_idle_between[NumDests];
 longint rate_payload[NumDests];
 int rate_payload_left[NumDests];
 
@@ -68,6 +69,7 @@ always @(posedge clk) begin
         rate_in_event[d] = !evt_tlast[d];
       end else if (evt_tready[d] && rate_first[d] >= 0 && rate_has_work(d)) begin
         rate_idle[d]++;
+        if (!rate_in_event[d]) rate_idle_between[d]++;
         if (verbose) note($sformatf("dest %0d idle with work queued", d));
       end
     end
@@ -84,6 +86,7 @@ function automatic void rate_start(int dests, int frags_per_event);
     rate_last[d] = -1;
     rate_beats[d] = 0;
     rate_idle[d] = 0;
+    rate_idle_between[d] = 0;
     rate_payload[d] = 0;
   end
   rate_watch = 1'b1;
@@ -96,13 +99,14 @@ function automatic void rate_report(string run, int dest, output real rate, outp
   rate = cycles > 0 ? real'(rate_payload[dest]) / real'(cycles) : 0.0;
   target = rate_beats[dest] > 0 ? real'(rate_payload[dest]) / real'(rate_beats[dest]) : 0.0;
   note($sformatf(
-       "%s dest %0d: %0d beats from %0d to %0d, %0d idle with work, %0d payload bytes",
+       "%s dest %0d: %0d beats from %0d to %0d, %0d idle with work (%0d between events), %0d payload bytes",
        run,
        dest,
        rate_beats[dest],
        rate_first[dest],
        rate_last[dest],
        rate_idle[dest],
+       rate_idle_between[dest],
        rate_payload[dest]
        ));
   print_figure($sformatf("egress_%s_dest%0d_bytes_per_cycle", run, dest), rate,
