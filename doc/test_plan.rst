@@ -220,7 +220,7 @@ Targets
        sends 16 events of 16 fragments of 16 KiB to one destination, and
        a second holds 24 events of 16 fragments of 4 KiB behind four
        stalled outputs, releases them together and sends 8 more, with the
-       sum over the four outputs as its figure.
+       sum over the four outputs as its figure. Listed as a known issue.
    * - Timeout no earlier than the deadline and at most 300 cycles after it
      - ``tb/timeout_discard``, ``tb/timeout_forward``, ``tb/timeout_long``,
        ``timeout/timeout_commit``

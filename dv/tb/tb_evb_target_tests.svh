@@ -130,7 +130,7 @@ task automatic test_egress_rate();
   if (!$value$plusargs("length=%d", length)) length = int'(MaxPayloadWords);
   if (!$value$plusargs("wide_events=%d", wide_events)) wide_events = 32;
   if (!$value$plusargs("wide_length=%d", wide_length)) wide_length = 1024;
-  held_events = 3 * wide_events / 4;
+  if (!$value$plusargs("wide_held=%d", held_events)) held_events = 3 * wide_events / 4;
 
   // Run one destination, which the ports outpace after the first event
   note($sformatf(
