@@ -268,7 +268,7 @@ is in that list and ``top_block`` is not.
      - BMC
      - 8 cycles
      - pass
-     - 52 s
+     - 676 s
    * - A destination takes the events of an ID-ordered class in ascending ID
        order in serial arithmetic, out-of-order opens included: no event is
        taken while an older event of its class and destination waits, and
@@ -278,8 +278,8 @@ is in that list and ``top_block`` is not.
      - ``evb_sched``, round robin cut (``sched_order``)
      - BMC
      - 12 cycles
-     - @ORDER_RESULT@
-     - @ORDER_TIME@
+     - undecided [1]_
+     - over 1,200 s
    * - Every ID-ordered queue offers its oldest event, linked or held in the
        out-of-order set, discarded or not, and dispatches its events in
        ascending ID order. A freed place is reported exactly for each pop
@@ -288,16 +288,16 @@ is in that list and ``top_block`` is not.
      - ``evb_sched_queues`` (``sched_queue_order``)
      - BMC
      - 14 cycles
-     - @QUEUE_RESULT@
-     - @QUEUE_TIME@
+     - undecided [1]_
+     - over 1,200 s
    * - Every offered record carries the class, destination and event ID of
        its open, and a handle is released only after its event is done or
        discarded.
      - ``evb_sched`` (``sched_records``)
      - BMC (smtbmc, Bitwuzla)
      - 8 cycles
-     - pass
-     - 245 s
+     - undecided [1]_
+     - over 900 s
    * - A completion-ordered close whose destination has nothing else to send
        or finish, with no other close in the same cycle or the two before,
        is offered 2 cycles after the close.
@@ -305,7 +305,7 @@ is in that list and ``top_block`` is not.
      - BMC
      - 8 cycles
      - pass
-     - 324 s [2]_
+     - 408 s [2]_
    * - While every destination takes each offer at once and finishes it
        within 2 cycles, a destination with a committed completion-ordered
        event waiting is offered an event at least every 6 cycles.
@@ -313,7 +313,7 @@ is in that list and ``top_block`` is not.
      - BMC
      - 12 cycles
      - pass
-     - 379 s [2]_
+     - 539 s [2]_
    * - A take names only a bank with a prefetched row, and at most two
        banks are taken per cycle.
      - ``evb_write_steer`` (``write_steer_takes``)
@@ -366,6 +366,18 @@ cycle after the close of a newer event instead of 11). The checkers compare
 each ID once, when its event joins, and keep the result in an age matrix of
 their own, because the solver stalled on the compares of every pair at every
 offer.
+
+Neither job finished within its limit of 1,200 seconds on the shared
+machine. ``sched_order`` found no counterexample in the first 9 cycles,
+which end one cycle before the first take that it needs, and
+``sched_queue_order`` none in the first 2 cycles, before any queue offers
+both a linked event and an entry. So the order of out-of-order opens rests
+on simulation: the same checkers run as assertions in the scheduler tests,
+whose model checks every take against the events of its queue
+(``sched/sched_ooo_ahead``, ``sched/sched_ooo_timeout``,
+``sched/sched_ooo_full``, ``sched/sched_ooo_random`` and the reduced build's
+``sched_reduced/sched_reduced_ooo_full`` and
+``sched_reduced/sched_reduced_ooo_random``).
 
 Block properties and unit proofs
 --------------------------------
@@ -438,12 +450,12 @@ unit job are listed in `Assumptions`_.
      - No event is taken while an older event of its class and destination
        waits, out-of-order opens included, for one class on one destination.
      - ``evb_sched``
-     - ``sched_order`` (see `Proofs`_)
+     - ``sched_order`` undecided
    * -
      - Every ID-ordered queue offers its oldest event and dispatches in
        ascending ID order.
      - ``evb_sched_queues``
-     - ``sched_queue_order`` (see `Proofs`_)
+     - ``sched_queue_order`` undecided
    * - Emission bound
      - ``EmitWithinBound``
      - ``evb_top``
@@ -558,10 +570,13 @@ The following properties are checked in simulation only, or not at all:
   before its model is built. The unit proofs do not close the chain for any
   of the five (see `Block properties and unit proofs`_). The same checks
   hold as concurrent assertions in the top-level tests.
-* ID order per destination for more than one class or destination at the
-  scheduler level. ``sched_order`` narrows the traffic to one queue, and the
-  interaction of queues in the shared set is proved in ``sched_queue_order``
-  only.
+* The records and handle returns of the scheduler (``sched_records``),
+  which passed before the out-of-order set and the close delay were added,
+  and ended undecided within 900 seconds in the last run.
+* ID order per destination with out-of-order opens (``sched_order`` and
+  ``sched_queue_order``), which ended undecided as described in `Proofs`_.
+  Even when it finishes, ``sched_order`` covers one queue only, and the
+  queues that share the set are covered by ``sched_queue_order``.
 * The lazy-initialization bank proof (``alloc_bank_lazy``) and the expiry
   bound (``timeout_bound``) passed within 900 seconds in the last run, after
   ending undecided in an earlier one. On a busy machine they can end either

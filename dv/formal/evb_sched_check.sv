@@ -214,7 +214,9 @@ module evb_sched_check
       open_age_q     <= '0;
       wait_q         <= '0;
       ooo_q          <= '0;
+`ifdef FORMAL
       older_q        <= '0;
+`endif
       recent_close_q <= '0;
     end else begin
       for (int h = 0; h < NumHandles; h++) begin
@@ -263,10 +265,12 @@ module evb_sched_check
         open_age_q[open_i.handle] <= '0;
         wait_q[open_i.handle]     <= '0;
         ooo_q[open_i.handle]      <= open_i.out_of_order;
+`ifdef FORMAL
         for (int h = 0; h < NumHandles; h++) begin
           older_q[h][open_i.handle] <= !held_newer[h];
           older_q[open_i.handle][h] <= held_newer[h];
         end
+`endif
       end
       recent_close_q <= {recent_close_q[0], closed_valid_i != '0};
     end
@@ -319,9 +323,17 @@ module evb_sched_check
       order_ok[d] = 1'b1;
       if (event_valid_o[d] && event_ready_i[d] && cfg_i.cls[event_o[d].cls].id_ordered) begin
         for (int h = 0; h < NumHandles; h++) begin
+          logic h_older;
+          // Take the age from the matrix in a proof, and compare the IDs in a simulation, where
+          // the matrix of every handle pair would cost more than the scheduler itself
+`ifdef FORMAL
+          h_older = older_q[h][handle];
+`else
+          h_older = !id_newer(id_q[h], event_o[d].event_id);
+`endif
           if ((handle_t'(h) != handle) && live_q[h] && routed_q[h] &&
               (dest_q[h] == dest_t'(d)) && (cls_q[h] == event_o[d].cls) && !taken_q[h] &&
-              !discard_q[h] && older_q[h][handle]) begin
+              !discard_q[h] && h_older) begin
             order_ok[d] = 1'b0;
           end
         end
