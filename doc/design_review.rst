@@ -191,14 +191,14 @@ written. Every case below uses an ID-ordered class in data-driven mode.
        close, which covers the watermark update and the way of an
        out-of-order open into the set. The specification lets a header older
        than a just-closed event be late or open ahead of it.
-     - ``sched/sched_out_of_order``, ``tb/id_order_loss``
+     - ``sched/sched_ooo_ahead``, ``sched/sched_ooo_random``, ``tb/id_order_loss``
    * - The registered choice between a queue's linked head and its oldest
        set entry is one cycle stale after a skip, so the next offer takes the
        wrong side and sends a newer event first.
      - High
      - The registered choice has a valid bit that every change of either
        side clears, and the queue offers nothing until it is recomputed.
-     - ``sched/sched_out_of_order``
+     - ``sched/sched_ooo_random``, ``sched/sched_ooo_timeout``
    * - A stalled destination keeps 8 closed out-of-order events of a lossy
        class in the set, so a lossless port answered retry for a place waits
        forever and every event expecting it times out.
