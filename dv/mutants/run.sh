@@ -108,10 +108,32 @@ proof_sources() {
     done
 }
 
+# List the RAM wrappers below a module. A proof keeps them as black boxes,
+# because they are the same on both sides and their arrays are far larger
+# than the logic under proof.
+proof_blackboxes() {
+    local copy=$1 file=$2
+    proof_sources "$copy" "$file" | grep -E '^rtl/evb_ram_1(rw|r1w)\.sv$' |
+        grep -v -x -F "$file" | sed -E 's|^rtl/(.*)\.sv$|\1|'
+}
+
+# List the signals that a row of the equivalence list leaves unmatched, as
+# nomatch=NAME,NAME in its third field. A signal whose value differs only
+# while nothing reads it cannot be matched by name.
+proof_nomatch() {
+    local id=$1
+    awk -v id="$id" '$1 == id && $3 ~ /^nomatch=/ { sub(/^nomatch=/, "", $3); gsub(/,/, "\n", $3); print $3 }' \
+        "$equivalents" 2> /dev/null
+}
+
 # Name a proof by its inputs: the module's sources before the fault, the
-# build defines and the fault itself
+# build defines, the fault itself, and the black boxes and unmatched signals
+# where there are any
 proof_key() {
-    local copy=$1 file=$2 folder=$3 new=$4
+    local copy=$1 file=$2 folder=$3 new=$4 id=$5
+    local blackboxes nomatch
+    blackboxes=$(proof_blackboxes "$copy" "$file")
+    nomatch=$(proof_nomatch "$id")
     {
         proof_sources "$copy" "$file" | while read -r source; do
             if [[ $source == "$file" ]]; then
@@ -123,14 +145,19 @@ proof_key() {
         grep -o -E '\+define\+[A-Za-z0-9_]+' "$copy/dv/units/$folder/files.f"
         echo "$file"
         echo "$new"
+        [[ -n $blackboxes ]] && echo "blackbox $blackboxes"
+        [[ -n $nomatch ]] && echo "nomatch $nomatch"
     } | sha256sum | cut -c1-16
 }
 
 # Prove the mutated module equal to the original with eqy, with the defines
-# of the folder's build, and print PROVED or the reason it was not
+# of the folder's build, and print PROVED or the reason it was not. A
+# partition that SAT cannot close in two minutes, such as a wide register
+# written at a computed index, goes to PDR, which merges the logic that the
+# fault leaves alike on both sides.
 prove_equal() {
     local id=$1 copy=$2 file=$3 folder=$4
-    local top defines packages work side source
+    local top defines packages work side source blackbox_args name
     if ! command -v eqy > /dev/null; then
         echo "eqy is not installed"
         return
@@ -139,6 +166,7 @@ prove_equal() {
     defines=$(grep -o -E '\+define\+[A-Za-z0-9_]+' "$copy/dv/units/$folder/files.f" |
         sed 's/^+define+/-D/' | tr '\n' ' ')
     packages=$(grep -E '_pkg\.sv$' "$copy/rtl/evb.f" | sed "s|^|$copy/|" | tr '\n' ' ')
+    blackbox_args=$(proof_blackboxes "$copy" "$file" | sed 's/^/--blackboxed-module /' | tr '\n' ' ')
     work=$copy/proof
     mkdir -p "$work"
     {
@@ -147,13 +175,20 @@ prove_equal() {
             [[ $side == gold ]] && source=$copy/gold.sv
             echo "[$side]"
             echo "read_slang -DSYNTHESIS $defines -I $copy/rtl -y $copy/rtl -y $copy/rtl/macros" \
-                "--libext .sv --top $top $packages $source"
+                "--libext .sv $blackbox_args--top $top $packages $source"
             echo "prep -top $top"
             echo
         done
+        echo "[match *]"
+        for name in $(proof_nomatch "$id"); do
+            echo "gold-nomatch $name"
+            echo "gate-nomatch $name"
+        done
+        echo
         echo "[strategy sat]"
         echo "use sat"
         echo "depth 1"
+        echo "timeout 120"
         echo
         echo "[strategy sby]"
         echo "use sby"
@@ -271,7 +306,7 @@ run_one() {
     # run on the same inputs. The proofs take far longer than the tests, so
     # they run only on request.
     if [[ $verdict == survived ]] && grep -q -E "^$id[[:space:]]" "$equivalents" 2> /dev/null; then
-        key=$(proof_key "$copy" "$file" "$folder" "$new")
+        key=$(proof_key "$copy" "$file" "$folder" "$new" "$id")
         if [[ -n ${MUTANT_PROVE:-} ]]; then
             echo "mutant $id: survived its tests, proving it equivalent with eqy"
             proof=$(prove_equal "$id" "$copy" "$file" "$folder")
@@ -299,7 +334,7 @@ run_one() {
     echo "$id $verdict $test" > "$result"
     rm -rf "$copy"
 }
-export -f run_one copy_tree proof_sources proof_key prove_equal
+export -f run_one copy_tree proof_sources proof_blackboxes proof_nomatch proof_key prove_equal
 export table out tree test_timeout proof_timeout proof_jobs equivalents
 
 for id in "${ids[@]}"; do
