@@ -33,13 +33,16 @@ endif
 
 # Testbench build under Verilator
 # Warnings stay visible but do not stop a testbench build, because the RTL is
-# held to -Wall by the lint target and testbench code is not.
-VERILATOR_SIM_FLAGS := --binary --timing --assert \
-                       --x-assign unique --x-initial unique \
-                       -Wno-fatal --quiet --build-jobs 2 -O2
-export VERILATOR_SIM_FLAGS
+# held to -Wall by the lint target and testbench code is not. The generated
+# C++ is split into small files, which dv/verilator_sim.sh compiles in
+# VERILATOR_JOBS jobs at a low optimization level.
+VERILATOR_JOBS ?= 3
+VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique \
+                       -Wno-fatal --quiet -O2 \
+                       --output-split 20000 --output-split-cfuncs 2000
+export VERILATOR_SIM_FLAGS VERILATOR_JOBS
 
-.PHONY: help lint elab test model synth pnr versions check-tools clean formal mutants coverage
+.PHONY: help lint elab test model synth pnr versions check-tools clean formal formal-all mutants coverage
 
 help:
 	@echo "make lint       Verilator and slang on the full and reduced builds"
@@ -47,7 +50,8 @@ help:
 	@echo "make elab       synthesis elaboration checks on the full build"
 	@echo "make mutants    planted test bugs of the units whose tests pass"
 	@echo "make coverage   line and branch coverage of the RTL under Verilator"
-	@echo "make formal     SymbiYosys proofs at the formal build"
+	@echo "make formal     SymbiYosys proofs listed for CI, at the formal build"
+	@echo "make formal-all every SymbiYosys proof, the long ones included"
 	@echo "make model      Murphi protocol models"
 	@echo "make synth      full-size synthesis with area and timing reports"
 	@echo "make pnr        reduced build through synthesis, layout and its checks"
@@ -155,7 +159,8 @@ versions:
 
 # Tools that lint, test and elab need on the machine
 check-tools:
-	@for tool in verilator slang verible-verilog-format cc $(CI_TOOLS); do \
+	@for tool in verilator verilator_coverage slang verible-verilog-format cc python3 sby eqy \
+	    $(CI_TOOLS); do \
 	    if command -v $$tool > /dev/null; then \
 	        echo "found $$tool"; \
 	    else \
@@ -166,7 +171,18 @@ check-tools:
 clean:
 	rm -rf $(BUILD)
 
+# Formal proofs
+# CI runs the jobs listed in dv/formal/ci_proofs.txt, one name a line.
+# formal-all runs every job in dv/formal, the long ones included.
+FORMAL_LIST := dv/formal/ci_proofs.txt
+
 formal:
+	@proofs=$$(sed -e 's/#.*//' $(FORMAL_LIST) 2> /dev/null | xargs); \
+	if [[ -z $$proofs ]]; then echo "formal: no proofs listed in $(FORMAL_LIST)"; exit 1; fi; \
+	echo "formal: the proofs listed in $(FORMAL_LIST)"; \
+	bash dv/formal/run.sh $$proofs
+
+formal-all:
 	bash dv/formal/run.sh
 
 mutants:

@@ -4,9 +4,10 @@
 # dv/verilator_sim.sh compile WORKDIR TOP FILES_F
 # dv/verilator_sim.sh run WORKDIR TOP SEED LOG [PLUSARGS...]
 #
-# VERILATOR_SIM_FLAGS holds the build options (set by the Makefile). When
-# VERILATOR_COVERAGE_DIR is set, each run writes its coverage data there as
-# UNIT.TEST.dat, named after the work folder and the log.
+# VERILATOR_SIM_FLAGS holds the Verilator options and VERILATOR_JOBS the
+# compile jobs (both set by the Makefile). When VERILATOR_COVERAGE_DIR is set,
+# each run writes its coverage data there as UNIT.TEST.dat, named after the
+# work folder and the log.
 set -u
 
 mode=$1
@@ -52,10 +53,28 @@ case $mode in
             fi
         done
 
+        # Generate the model and its main program
+        start=$(date +%s)
         # shellcheck disable=SC2086
-        verilator ${VERILATOR_SIM_FLAGS:---binary --timing --assert} \
+        verilator --cc --exe --main --timing ${VERILATOR_SIM_FLAGS:---assert} \
             -f "$obj_dir/sources.f" --top-module "$top" \
-            -Mdir "$obj_dir" -o "V$top" -LDFLAGS -lz
+            -Mdir "$obj_dir" -o "V$top" -LDFLAGS -lz || exit 1
+        echo "verilator_sim.sh: model generated in $(( $(date +%s) - start )) s"
+
+        # Compile the generated C++ at -O1 and its run-once code at -O0. A
+        # file over 4 MB is compiled at -O0 as well: the testbench's main
+        # process becomes one function of some 300,000 lines, which the
+        # compiler optimizes for far longer than the tests run.
+        start=$(date +%s)
+        : > "$obj_dir/large_files.mk"
+        find "$obj_dir" -maxdepth 1 -name '*.cpp' -size +4M | while read -r file; do
+            object=$(basename "${file%.cpp}").o
+            echo "$object: override OPT_FAST = -O0"
+            echo "$object: override VK_PCH_I_FAST = -include V${top}__pch.h"
+        done >> "$obj_dir/large_files.mk"
+        make -C "$obj_dir" -f "V$top.mk" -f large_files.mk -s -j "${VERILATOR_JOBS:-2}" \
+            OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 || exit 1
+        echo "verilator_sim.sh: model compiled in $(( $(date +%s) - start )) s"
         ;;
     run)
         seed=$1

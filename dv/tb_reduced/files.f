@@ -1,0 +1,2 @@
++define+EVB_BUILD_REDUCED
+-f dv/tb/files.f
