@@ -28,9 +28,11 @@ rm -rf "$data_dir" "$out_dir/annotate"
 rm -f "$out_dir"/merged.dat "$out_dir"/summary.txt "$out_dir"/uncovered.txt
 mkdir -p "$data_dir"
 
-# Build every test folder with coverage and run its tests
-folders=(dv/units/*/ dv/tb/)
-export VERILATOR_SIM_FLAGS="${VERILATOR_SIM_FLAGS:---binary --timing --assert} --coverage-line --coverage-user $here/coverage.vlt"
+# Build every unit folder and the reduced top-level build with coverage, and
+# run their tests. The full top-level build takes too long to compile with
+# coverage, so the top level is measured at the reduced size.
+folders=(dv/units/*/ dv/tb_reduced/)
+export VERILATOR_SIM_FLAGS="${VERILATOR_SIM_FLAGS:---assert} --coverage-line --coverage-user $here/coverage.vlt"
 export VERILATOR_COVERAGE_DIR=$data_dir
 echo "coverage: building and running ${#folders[@]} test folders, $jobs at a time"
 echo "coverage: Verilator flags $VERILATOR_SIM_FLAGS"
@@ -63,12 +65,27 @@ if [[ ${#inputs[@]} -eq 0 ]]; then
     exit 1
 fi
 
-# Merge the data and summarize the RTL
+# Summarize the unit tests alone, for comparison
+unit_inputs=()
+for data in "${inputs[@]}"; do
+    [[ $(basename "$data") == tb_reduced.* ]] || unit_inputs+=("$data")
+done
+mkdir -p "$out_dir/units"
+echo "coverage: merging the ${#unit_inputs[@]} data files of the unit tests"
+verilator_coverage --write "$out_dir/units/merged.dat" "${unit_inputs[@]}" || exit 1
+python3 "$here/summarize.py" --exclusions "$exclusions" --out "$out_dir/units" \
+    "$out_dir/units/merged.dat" > "$out_dir/units/summary.log" || true
+unit_figures=$(grep -E '^(line|branch) coverage' "$out_dir/units/summary.txt")
+
+# Merge all the data and summarize the RTL
 echo "coverage: merging ${#inputs[@]} data files"
 verilator_coverage --write "$out_dir/merged.dat" "${inputs[@]}" || exit 1
 echo "coverage: summary of rtl/ with the exclusions in $exclusions"
 python3 "$here/summarize.py" --exclusions "$exclusions" --out "$out_dir" \
-    "$out_dir/merged.dat" || exit 1
+    "$out_dir/merged.dat"
+summary_status=$?
+echo "coverage: unit tests alone"
+sed 's/^/  /' <<< "$unit_figures"
 echo "coverage: writing annotated sources to $out_dir/annotate"
 verilator_coverage --annotate "$out_dir/annotate" --annotate-min 1 \
     "$out_dir/merged.dat" > "$out_dir/annotate.log" 2>&1 || exit 1
@@ -77,6 +94,10 @@ verilator_coverage --annotate "$out_dir/annotate" --annotate-min 1 \
 echo "coverage: ${#inputs[@]} tests in the figures, ${#left_out[@]} left out"
 if [[ $test_status -ne 0 || $missing -ne 0 ]]; then
     echo "coverage: FAILED, a test failed to build or run or wrote no data"
+    exit 1
+fi
+if [[ $summary_status -ne 0 ]]; then
+    echo "coverage: FAILED, a target is missed or a cover point is missed without a reason"
     exit 1
 fi
 echo "coverage: done, reports in $out_dir"

@@ -47,9 +47,11 @@ def line_set(text, default):
     return lines or {default}
 
 
-# Read the exclusions as (file pattern, selector, reason)
+# Read the exclusions as (file pattern, selector, reason), and the cover
+# points that may stay unhit as (name pattern, reason)
 def read_exclusions(path):
     rules = []
+    cover_rules = []
     with open(path, encoding="utf-8") as listing:
         for number, line in enumerate(listing, 1):
             line = line.strip()
@@ -58,9 +60,21 @@ def read_exclusions(path):
             parts = line.split(None, 2)
             if len(parts) < 3:
                 sys.exit(f"{path}:{number}: an exclusion needs a file, lines and a reason")
+            where = f"{path}:{number}"
+            if parts[0] == "cover":
+                cover_rules.append({"name": parts[1], "reason": parts[2], "where": where})
+                continue
             rules.append({"file": parts[0], "select": parts[1], "reason": parts[2],
-                          "where": f"{path}:{number}", "lines": 0, "branches": 0})
-    return rules
+                          "where": where, "lines": 0, "branches": 0})
+    return rules, cover_rules
+
+
+# Find the reason a cover point may stay unhit
+def cover_reason(name, cover_rules):
+    for rule in cover_rules:
+        if fnmatch.fnmatch(name, rule["name"]):
+            return rule["reason"]
+    return None
 
 
 # Pick the lines of one source file that a selector names
@@ -92,7 +106,7 @@ def percent(hit, total):
 
 def main():
     args = parse_args()
-    rules = read_exclusions(args.exclusions)
+    rules, cover_rules = read_exclusions(args.exclusions)
 
     # Collapse instances so that a point counts once per source position
     lines = defaultdict(int)
@@ -194,8 +208,14 @@ def main():
                       f"{percent(bh, bt):5.1f}% {bh:4}/{bt:<4}")
     report.append("")
     report.append("cover points")
+    unexplained = []
     for (path, line, name), count in sorted(covers.items()):
-        report.append(f"  {'hit ' if count else 'MISS'} {count:>9}  {name} ({path}:{line})")
+        reason = None if count else cover_reason(name, cover_rules)
+        label = "hit " if count else ("miss" if reason else "MISS")
+        report.append(f"  {label} {count:>9}  {name} ({path}:{line})"
+                      + (f", {reason}" if reason else ""))
+        if not count and not reason:
+            unexplained.append(name)
     for name, count in sorted(bench_covers.items()):
         report.append(f"  {'hit ' if count else 'MISS'} {count:>9}  {name}")
     report.append("")
@@ -220,6 +240,18 @@ def main():
         if rule["lines"] == 0 and rule["branches"] == 0:
             print(f"warning: exclusion at {rule['where']} matches no coverage point")
 
+    # Check the targets
+    failures = []
+    if percent(line_hit, line_total) < LINE_TARGET:
+        failures.append(f"line coverage below {LINE_TARGET:.0f}%")
+    if percent(branch_hit, branch_total) < BRANCH_TARGET:
+        failures.append(f"branch coverage below {BRANCH_TARGET:.0f}%")
+    for name in unexplained:
+        failures.append(f"cover point {name} missed without a reason")
+    for failure in failures:
+        print(f"FAILED: {failure}")
+    return 1 if failures else 0
+
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
