@@ -159,7 +159,7 @@ versions:
 
 # Tools that lint, test and elab need on the machine
 check-tools:
-	@for tool in verilator verilator_coverage slang verible-verilog-format cc python3 sby eqy \
+	@for tool in verilator verilator_coverage slang verible-verilog-format cc python3 sby \
 	    $(CI_TOOLS); do \
 	    if command -v $$tool > /dev/null; then \
 	        echo "found $$tool"; \
