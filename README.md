@@ -75,8 +75,35 @@ make lint test elab
 | `make coverage` | line and branch coverage of the RTL under Verilator, with the exclusions of `dv/coverage/exclusions.txt` |
 | `make pnr` | the reduced build (4 ports, 64 KiB, 64 events) through synthesis, layout, the routed checks, equivalence and the gate-level smoke test |
 
-`.ci/run` installs what the checks need and runs `make lint test elab` and
-`make mutants`. From a fresh clone it took 559 s on an 8-core machine.
+`.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
+`coverage`, `formal` and `mutants` with an empty home folder, in three lanes
+at once. Its last line gives the tests and proofs that passed and failed in
+all targets together.
+
+### Simulators and builds
+
+The top-level testbench runs in two builds. The simulator runs the full build,
+and Verilator runs the reduced build, because the Verilator compile of the
+full build takes longer than CI allows.
+
+| Build | Simulator | Target | Tests |
+|---|---|---|---|
+| Full (16 ports, 32,768 cells, 512 handles) | the simulator | `make test` | every unit folder and every top-level test in `dv/tb/tests.list` |
+| Reduced (`EVB_BUILD_REDUCED`: 4 ports, 1,024 cells, 64 handles) | Verilator | `make coverage`, or `make test UNIT=tb_reduced SIM=verilator` | the top-level tests in `dv/tb_reduced/tests.list` |
+| Unit builds | Verilator | `make coverage` | every unit folder |
+
+The Verilator build of the full top level can still be run by hand with
+`make test UNIT=tb SIM=verilator`. Its C++ is compiled at `-O1` in
+`VERILATOR_JOBS` jobs (3 by default), except the testbench's main process,
+which becomes one very long function and is compiled at `-O0`.
+
+### Proofs in CI
+
+`make formal` runs the SymbiYosys jobs listed in `dv/formal/ci_proofs.txt`.
+The jobs that are not listed there take longer than CI allows or end
+undecided, and run only with `make formal-all`: `alloc_bank_rows`,
+`alloc_bank_lazy`, `handle_pool_owner`, `timeout_bound`, `sched_order`,
+`sched_idle` and `sched_bound`.
 
 ## Measured results
 
@@ -120,9 +147,9 @@ every `make test` and `make mutants` but do not fail them.
 | Full-build timing | `make synth` misses 600 MHz by 23 ps by the layout estimate, on the path from the ID lane's decide stage to the per-handle seen mask. The per-endpoint timing report, with an ideal clock and unbuffered nets, is worse (-910 ps, from the write steering to the enable of a data bank macro). |
 | Reduced-build layout | `make pnr` routes with no DRC violation and meets hold at both corners, but misses setup at the slow corner by 332.9 ps, mostly in the scheduler queues. That run used an earlier RTL revision, before the scheduler queues were retimed, and was not repeated on the final RTL. |
 | Equivalence | The equivalence check of the reduced netlist ended without an answer twice (exit 2), so `make eqcheck` fails. |
-| Top-level tests under Verilator | The new top-level tests were run under Verilator one by one with the C++ built at -O0. The whole top-level folder was not run again under Verilator on the final RTL, because its -O2 build took more than 20 minutes. |
-| Top-level coverage | `make coverage` was measured on the unit tests only. The top-level testbench did not finish its coverage build on the loaded machine, so `evb_top` and the top-level cover cases have no figure. |
-| Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. No property is proved on `evb_top`. See the formal proofs document. `make formal` is not part of CI. |
+| Top-level tests under Verilator | The top-level tests run under Verilator on the reduced build in `make coverage`. On the shared machine (load average 20 to 90, 3 build jobs) the reduced model was generated in 197 s, and every generated file but the testbench's main process compiled within 5 minutes. That one file, a function of about 315,000 lines, had not finished at `-O1` after 13 minutes of processor time, and is now compiled at `-O0`. No complete Verilator run of the top-level tests on the final RTL was obtained there. The full build took 24.5 minutes (4.4 minutes of processor time) to generate and was stopped while compiling. |
+| Top-level coverage | `make coverage` now includes the reduced top-level build, but no run of it finished on the shared machine, so `evb_top` and the RTL cover points have no figure yet. The last figures, above, are from the unit tests on an earlier RTL revision. |
+| Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. These run only with `make formal-all`. No property is proved on `evb_top`. See the formal proofs document. |
 | Mutants 27 and 28 | Both survive their tests. Each is equal to the design by its construction, but no eqy proof at the full build finished. Row 27 was proved equal at the formal build's sizes only. Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
 | Leaked cells | The leak check and the reinitialization when drained are tested in the unit tests only (`buffer/buffer_leak`, `csr/csr_all`), because the top-level testbench cannot place a link error. |
 | Interrupt against its clear | An interrupt cause raised in the same cycle as the write that clears it has no test. |
