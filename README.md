@@ -150,7 +150,7 @@ every `make test` and `make mutants` but do not fail them.
 | Top-level tests under Verilator | The top-level tests run under Verilator on the reduced build in `make coverage`. On the shared machine (load average 20 to 90, 3 build jobs) the reduced model was generated in 197 s, and every generated file but the testbench's main process compiled within 5 minutes. That one file, a function of about 315,000 lines, had not finished at `-O1` after 13 minutes of processor time, and is now compiled at `-O0`. No complete Verilator run of the top-level tests on the final RTL was obtained there. The full build took 24.5 minutes (4.4 minutes of processor time) to generate and was stopped while compiling. |
 | Top-level coverage | `make coverage` now includes the reduced top-level build, but no run of it finished on the shared machine, so `evb_top` and the RTL cover points have no figure yet. The last figures, above, are from the unit tests on an earlier RTL revision. |
 | Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. These run only with `make formal-all`. No property is proved on `evb_top`. See the formal proofs document. |
-| Mutants 27 and 28 | Both survive their tests. Each is equal to the design by its construction, but no eqy proof at the full build finished. Row 27 was proved equal at the formal build's sizes only. Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
+| Mutants 27 and 28 | Both survive their tests and are equal to the design by construction, but neither has a finished eqy proof at the full build. The proofs keep the RAM wrappers as black boxes, and row 28 leaves the unread pick index unmatched. The proof of row 27 spends most of its time on the 4,096-bit allocation map of a bank, and that of row 28 splits the timeout unit into 926 partitions, several of which took half a minute each. Row 28's line has moved from line 377 to line 406 by later edits of the timeout unit, with its text unchanged. Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
 | Leaked cells | The leak check and the reinitialization when drained are tested in the unit tests only (`buffer/buffer_leak`, `csr/csr_all`), because the top-level testbench cannot place a link error. |
 | Interrupt against its clear | An interrupt cause raised in the same cycle as the write that clears it has no test. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
