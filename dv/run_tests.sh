@@ -6,6 +6,7 @@
 #
 # Each FOLDER holds files.f and tests.list. A tests.list line is
 #   NAME TOP SEED [PLUSARGS...]
+# or "-f LIST", which takes the lines of another list.
 # and a test passes only if the simulator exits with 0, the log holds the
 # testbench's "TEST PASSED" line and no "TEST FAILED" line. Tests named in
 # dv/known_issues.list still run, but their failures do not fail the run.
@@ -68,6 +69,18 @@ run_one() {
     echo "$verdict $unit/$name $reason" > "$result"
     printf '%-5s %-40s seed %-6s %4d s  %s\n' "$verdict" "$unit/$name" "$seed" \
         $((end - start)) "${reason:+$reason ($log)}"
+}
+
+# Print the lines of a test list, following "-f LIST" lines into other lists
+expand_tests() {
+    local line
+    while read -r line || [[ -n $line ]]; do
+        if [[ $line == "-f "* ]]; then
+            expand_tests "${line#-f }"
+        else
+            echo "$line"
+        fi
+    done < "$1"
 }
 
 is_known() {
@@ -169,7 +182,7 @@ for folder in "${folders[@]}"; do
             tops+=("$top")
             compile_lines+=("$folder $top")
         fi
-    done < "$folder/tests.list"
+    done < <(expand_tests "$folder/tests.list")
 done
 rm -f "$out_dir"/*/*.result
 

@@ -89,9 +89,16 @@ case $mode in
             coverage_args=(+verilator+coverage+file+"$coverage_file")
         fi
 
+        # Pass on the plusargs only. A shared test list can carry options of
+        # the other simulator, which the model would not know.
+        plusargs=()
+        for arg in "$@"; do
+            [[ $arg == +* ]] && plusargs+=("$arg")
+        done
+
         # Start every register from a random value drawn from the seed
         "$obj_dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-            "${coverage_args[@]}" "$@" > "$log" 2>&1
+            "${coverage_args[@]}" "${plusargs[@]}" > "$log" 2>&1
         status=$?
         if grep -q -E '(^|\] )%(Error|Fatal)' "$log"; then
             echo "verilator_sim.sh: error message in $log" >> "$log"

@@ -89,7 +89,7 @@ full build takes longer than CI allows.
 | Build | Simulator | Target | Tests |
 |---|---|---|---|
 | Full (16 ports, 32,768 cells, 512 handles) | the simulator | `make test` | every unit folder and every top-level test in `dv/tb/tests.list` |
-| Reduced (`EVB_BUILD_REDUCED`: 4 ports, 1,024 cells, 64 handles) | Verilator | `make coverage`, or `make test UNIT=tb_reduced SIM=verilator` | the top-level tests in `dv/tb_reduced/tests.list` |
+| Reduced (`EVB_BUILD_REDUCED`: 4 ports, 1,024 cells, 64 handles) | Verilator | `make coverage`, or `make test UNIT=tb_reduced SIM=verilator` | every top-level test, because `dv/tb_reduced/tests.list` takes the list of `dv/tb` |
 | Unit builds | Verilator | `make coverage` | every unit folder |
 
 The Verilator build of the full top level can still be run by hand with
