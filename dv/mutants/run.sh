@@ -86,19 +86,19 @@ copy_tree() {
     fi
 }
 
-# List the RTL files a module is built from: the packages, the assertion
-# macros, its own file and those of every module below it
+# List the RTL files a module is built from: the packages that it and its
+# packages name, the assertion macros, its own file and those of every module
+# below it. Packages that the module never names are left out, so that an
+# edit of an unrelated package keeps a proof valid.
 proof_sources() {
     local copy=$1 file=$2
-    local queue=("$file") seen=" " next module
-    grep -E '_pkg\.sv$' "$copy/rtl/evb.f"
-    echo rtl/evb_assert.svh
+    local queue=("$file") seen=" " next module files=() text pkg wanted=" " changed=1
     while [[ ${#queue[@]} -gt 0 ]]; do
         next=${queue[0]}
         queue=("${queue[@]:1}")
         [[ $seen == *" $next "* ]] && continue
         seen+="$next "
-        echo "$next"
+        files+=("$next")
         for module in $(sed -n -E 's/^[[:space:]]*([a-z][a-z0-9_]*)[[:space:]]+(#[[:space:]]*\(|[a-z_0-9]+[[:space:]]*\().*/\1/p' \
             "$copy/$next" | sort -u); do
             for candidate in "rtl/$module.sv" "rtl/macros/$module.sv"; do
@@ -106,6 +106,25 @@ proof_sources() {
             done
         done
     done
+
+    # Follow the package names until no new package is named
+    text=$(cd "$copy" && cat "${files[@]}")
+    while [[ $changed -eq 1 ]]; do
+        changed=0
+        for pkg in $(grep -E '_pkg\.sv$' "$copy/rtl/evb.f"); do
+            [[ $wanted == *" $pkg "* ]] && continue
+            if grep -q -E "\<$(basename "$pkg" .sv)::" <<< "$text"; then
+                wanted+="$pkg "
+                text+=$'\n'$(cat "$copy/$pkg")
+                changed=1
+            fi
+        done
+    done
+    for pkg in $(grep -E '_pkg\.sv$' "$copy/rtl/evb.f"); do
+        [[ $wanted == *" $pkg "* ]] && echo "$pkg"
+    done
+    echo rtl/evb_assert.svh
+    printf '%s\n' "${files[@]}"
 }
 
 # List the RAM wrappers below a module. A proof keeps them as black boxes,
