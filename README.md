@@ -151,6 +151,7 @@ every `make test` and `make mutants` but do not fail them.
 | Top-level coverage | `make coverage` now includes the reduced top-level build, but no run of it finished on the shared machine, so `evb_top` and the RTL cover points have no figure yet. The last figures, above, are from the unit tests on an earlier RTL revision. |
 | Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. These run only with `make formal-all`. No property is proved on `evb_top`. See the formal proofs document. |
 | Mutants 27 and 28 | Both survive their tests and are equal to the design by construction, but neither has a finished eqy proof at the full build. The proofs keep the RAM wrappers as black boxes, and row 28 leaves the unread pick index unmatched. The proof of row 27 spends most of its time on the 4,096-bit allocation map of a bank, and that of row 28 splits the timeout unit into 926 partitions, several of which took half a minute each. Row 28's line has moved from line 377 to line 406 by later edits of the timeout unit, with its text unchanged. Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
+| Mutant 30 | Its eqy proof was made on earlier sources. A proof counts only while its key matches the sources it was made on, and the general package has changed since, so row 30 counts as a survivor until `MUTANT_PROVE=1 bash dv/mutants/run.sh 30` proves it again and its new key is entered in `dv/mutants/equivalent.txt`. |
 | Leaked cells | The leak check and the reinitialization when drained are tested in the unit tests only (`buffer/buffer_leak`, `csr/csr_all`), because the top-level testbench cannot place a link error. |
 | Interrupt against its clear | An interrupt cause raised in the same cycle as the write that clears it has no test. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
