@@ -69,10 +69,10 @@ make lint test elab
 | `make test` | every unit and top-level test in the simulator (`UNIT=<folder>` for one folder, `SIM=verilator` for Verilator) |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted test bugs of the units whose tests pass |
-| `make formal` | SymbiYosys proofs at the formal build |
+| `make formal` | the SymbiYosys proofs listed in `dv/formal/ci_proofs.txt`, at the formal build (`make formal-all` runs every proof) |
 | `make model` | the Murphi protocol models |
 | `make synth` | full-size synthesis with area and timing reports |
-| `make coverage` | line and branch coverage of the RTL under Verilator, with the exclusions of `dv/coverage/exclusions.txt` |
+| `make coverage` | line and branch coverage of the RTL under Verilator, from the unit tests and the reduced top-level build, with the exclusions and unhit cover points of `dv/coverage/exclusions.txt` |
 | `make pnr` | the reduced build (4 ports, 64 KiB, 64 events) through synthesis, layout, the routed checks, equivalence and the gate-level smoke test |
 
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
