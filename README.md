@@ -57,10 +57,10 @@ the proofs in `doc/formal.rst`.
 ## Use
 
 The tools are listed in `tools/README.rst`, which also says which tool runs
-each step. The checks of every change are:
+each step. The checks of every change, which CI runs, are:
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it does |
