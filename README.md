@@ -100,10 +100,9 @@ which becomes one very long function and is compiled at `-O0`.
 ### Proofs in CI
 
 `make formal` runs the SymbiYosys jobs listed in `dv/formal/ci_proofs.txt`.
-The jobs that are not listed there take longer than CI allows or end
-undecided, and run only with `make formal-all`: `alloc_bank_rows`,
-`alloc_bank_lazy`, `handle_pool_owner`, `timeout_bound`, `sched_order`,
-`sched_idle` and `sched_bound`.
+The other jobs take longer than CI allows or end undecided, and run only with
+`make formal-all`. The formal proofs document gives the time and outcome of
+each job.
 
 ## Measured results
 
