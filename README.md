@@ -146,7 +146,7 @@ every `make test` and `make mutants` but do not fail them.
 | Full-build timing | `make synth` misses 600 MHz by 23 ps by the layout estimate, on the path from the ID lane's decide stage to the per-handle seen mask. The per-endpoint timing report, with an ideal clock and unbuffered nets, is worse (-910 ps, from the write steering to the enable of a data bank macro). |
 | Reduced-build layout | `make pnr` routes with no DRC violation and meets hold at both corners, but misses setup at the slow corner by 332.9 ps, mostly in the scheduler queues. That run used an earlier RTL revision, before the scheduler queues were retimed, and was not repeated on the final RTL. |
 | Equivalence | The equivalence check of the reduced netlist ended without an answer twice (exit 2), so `make eqcheck` fails. |
-| Top-level tests under Verilator | The top-level tests run under Verilator on the reduced build in `make coverage`. On the shared machine (load average 20 to 90, 3 build jobs) the reduced model was generated in 197 s, and every generated file but the testbench's main process compiled within 5 minutes. That one file, a function of about 315,000 lines, had not finished at `-O1` after 21 minutes of processor time, and is now compiled at `-O0`. No complete Verilator run of the top-level tests on the final RTL was obtained there. The full build took 24.5 minutes (4.4 minutes of processor time) to generate and was stopped while compiling. |
+| Top-level tests under Verilator | The top-level tests run under Verilator on the reduced build in `make coverage`. On the shared machine (load average 20 to 90, 3 build jobs) the reduced model was generated in 197 s, and every generated file but the testbench's main process compiled within 5 minutes. That one file, a function of about 315,000 lines, had not finished at `-O1` after 36 minutes of processor time, and is now compiled at `-O0`. No complete Verilator run of the top-level tests on the final RTL was obtained there. The full build took 24.5 minutes (4.4 minutes of processor time) to generate and was stopped while compiling. |
 | Top-level coverage | `make coverage` now includes the reduced top-level build, but no run of it finished on the shared machine, so `evb_top` and the RTL cover points have no figure yet. The last figures, above, are from the unit tests on an earlier RTL revision. |
 | Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. These run only with `make formal-all`. No property is proved on `evb_top`. See the formal proofs document. |
 | Mutants 27 and 28 | Both survive their tests and are equal to the design by construction, but neither has a finished eqy proof at the full build. The proofs keep the RAM wrappers as black boxes, and row 28 leaves the unread pick index unmatched. The proof of row 27 spends most of its time on the 4,096-bit allocation map of a bank, and that of row 28 splits the timeout unit into 926 partitions, several of which took half a minute each. Row 28's line has moved from line 377 to line 406 by later edits of the timeout unit, with its text unchanged. Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
