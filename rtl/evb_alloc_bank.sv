@@ -258,10 +258,12 @@ module evb_alloc_bank
   end
 
   evb_ram_1rw #(
-      .Depth(CellsPerBank),
-      .Width(RowW)
+      .Depth         (CellsPerBank),
+      .Width         (RowW),
+      .RegisterOutput(1'b0)
   ) u_list_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (list_write || list_read),
       .we_i   (list_write),
       .addr_i (list_write ? list_tail_q : list_head_q),

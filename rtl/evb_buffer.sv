@@ -49,8 +49,8 @@ module evb_buffer
   localparam int unsigned DestIndexW = $clog2(NumDests);
   localparam int unsigned CheckW = CodeWordW - DataWordW;
 
-  // Cycles from a grant to its return: issue, bank access, two RAM
-  // cycles, decode and return registers
+  // Cycles from a grant to its return: issue, the three cycles of the RAM,
+  // and the read data and return registers
   localparam int unsigned ReturnLatency = 6;
 
   typedef logic [CellCodeW-1:0] cell_code_t;
@@ -69,8 +69,7 @@ module evb_buffer
   logic guard;
   bank_mask_t reserve_banks;
   bank_mask_t request_banks;
-  bank_mask_t request_banks_q;
-  bank_mask_t issue_banks;
+  bank_mask_t read_banks;
   logic [NumWriteSlots-1:0] write_valid;
   bank_mask_t [NumWriteSlots-1:0] write_bank;
   row_t [NumWriteSlots-1:0] write_row;
@@ -87,6 +86,7 @@ module evb_buffer
   read_stage_t [NumReadSlots-1:0] access_q;
   read_stage_t [NumReadSlots-1:0] wait_q;
   read_stage_t [NumReadSlots-1:0] arrive_q;
+  logic [NumBanks-1:0][NumReadSlots-1:0] issue_hit;
 
   // Banks
   logic [NumBanks-1:0] bank_req;
@@ -111,23 +111,18 @@ module evb_buffer
   logic [NumDests-1:0] link_error_q;
   ecc_stat_t ecc_stat_q;
 
-  // List the banks the egresses ask for, for the bank choice of the next cycle
+  // List the banks the egresses ask for, and those of them the reads may be
+  // granted. The writes chosen in this cycle share the bank cycle of these
+  // reads, so they keep out of every bank a read may take.
   always_comb begin
     request_banks = '0;
+    read_banks    = '0;
     for (int unsigned e = 0; e < NumDests; e++) begin
       if (rd_valid_i[e]) begin
         request_banks[rd_i[e].addr.bank] = 1'b1;
-      end
-    end
-  end
-
-  // List the banks of the reads granted in the last cycle; the writes chosen
-  // now share their bank cycle
-  always_comb begin
-    issue_banks = '0;
-    for (int unsigned s = 0; s < NumReadSlots; s++) begin
-      if (issue_q[s].valid) begin
-        issue_banks[issue_q[s].addr.bank] = 1'b1;
+        if (!read_blocked[rd_i[e].addr.bank]) begin
+          read_banks[rd_i[e].addr.bank] = 1'b1;
+        end
       end
     end
   end
@@ -145,8 +140,8 @@ module evb_buffer
       .alloc_row_i      (alloc_row_i),
       .alloc_bank_free_i(alloc_bank_free_i),
       .alloc_take_o     (alloc_take_o),
-      .read_banks_i     (issue_banks),
-      .request_banks_i  (request_banks_q),
+      .read_banks_i     (read_banks),
+      .request_banks_i  (request_banks),
       .guard_o          (guard),
       .reserve_banks_o  (reserve_banks),
       .slot_valid_o     (write_valid),
@@ -158,11 +153,9 @@ module evb_buffer
   // Take no read while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q       <= 1'b0;
-      request_banks_q <= '0;
+      running_q <= 1'b0;
     end else begin
-      running_q       <= 1'b1;
-      request_banks_q <= request_banks;
+      running_q <= 1'b1;
     end
   end
 
@@ -182,8 +175,9 @@ module evb_buffer
       .read_banks_o(grant_banks)
   );
 
-  // Read the links from the issue stage. The grant honours link_block_i one
-  // cycle ahead of the link read, which the link store allows for.
+  // Read the links from the issue stage, so that the link store reaches its
+  // bank in the same cycle as the data read. The grant honours link_block_i
+  // one cycle ahead of the link read, which the link store allows for.
   always_comb begin
     for (int unsigned s = 0; s < NumReadSlots; s++) begin
       link_rd_valid_o[s] = issue_q[s].valid;
@@ -214,7 +208,17 @@ module evb_buffer
     end
   end
 
-  // Drive each bank from the read or the write that chose it
+  // Drive each bank from the read granted or the write chosen in the last
+  // cycle. The RAM registers the request, so the macros see flops alone and
+  // act in the access stage.
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned s = 0; s < NumReadSlots; s++) begin
+        issue_hit[b][s] = issue_q[s].valid && (issue_q[s].addr.bank == bank_t'(b));
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       bank_req[b]   = 1'b0;
@@ -229,10 +233,10 @@ module evb_buffer
         end
       end
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
-        if (access_q[s].valid && (access_q[s].addr.bank == bank_t'(b))) begin
+        if (issue_hit[b][s]) begin
           bank_req[b]  = 1'b1;
           bank_we[b]   = 1'b0;
-          bank_addr[b] = access_q[s].addr.row;
+          bank_addr[b] = issue_q[s].addr.row;
         end
       end
     end
@@ -244,6 +248,7 @@ module evb_buffer
         .Width(CellCodeW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (bank_req[b]),
         .we_i   (bank_we[b]),
         .addr_i (bank_addr[b]),
@@ -349,26 +354,30 @@ module evb_buffer
   // Count the cells with a corrected or an uncorrectable word per read slot
   assign ecc_stat_o = ecc_stat_q;
 
-  // Check that each bank sees at most one access per cycle
+  // Check that each bank gets at most one access per cycle, and that the
+  // access stage holds exactly the reads the banks were given
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_check
-    logic [ NumReadSlots-1:0] read_hit;
     logic [NumWriteSlots-1:0] write_hit;
+    logic [ NumReadSlots-1:0] access_hit;
 
     always_comb begin
-      for (int unsigned s = 0; s < NumReadSlots; s++) begin
-        read_hit[s] = access_q[s].valid && (access_q[s].addr.bank == bank_t'(b));
-      end
       for (int unsigned k = 0; k < NumWriteSlots; k++) begin
         write_hit[k] = write_valid[k] && write_bank[k][b];
       end
+      for (int unsigned s = 0; s < NumReadSlots; s++) begin
+        access_hit[s] = access_q[s].valid && (access_q[s].addr.bank == bank_t'(b));
+      end
     end
 
-    `EVB_ASSERT(OneAccessPerBank, $countones({read_hit, write_hit}) <= 1)
+    `EVB_ASSERT(OneAccessPerBank, $countones({issue_hit[b], write_hit}) <= 1)
+    `EVB_ASSERT(AccessStageMatchesBank, (access_hit != '0) == $past(bank_req[b] && !bank_we[b]))
   end
 
   // Check that link reads avoid blocked banks and returns never collide
   `EVB_ASSERT(LinkReadsNotBlocked, (grant_banks & link_block_i) == '0)
   `EVB_ASSERT(ReadsLeaveReservedBanks, (grant_banks & reserve_banks) == '0)
+  `EVB_ASSERT(GrantsWithinReadBanks, (grant_banks & ~read_banks) == '0)
+  `EVB_ASSERT(WritesLeaveReadBanks, (alloc_take_o & read_banks) == '0)
   `EVB_ASSERT(ReturnsNeverCollide, (code_valid_q == '1) |-> (code_dest_q[0] != code_dest_q[1]))
 
 `ifndef SYNTHESIS

@@ -28,6 +28,7 @@ module evb_desc_store
   localparam int unsigned NumRequesters = NumReaders + 1;
   localparam int unsigned RequesterW = $clog2(NumRequesters);
   localparam int unsigned DescW = $bits(desc_t);
+  localparam int unsigned ReadLatency = evb_ram_pkg::single_port_latency(1'b0);
 
   typedef logic [NumRequesters-1:0] requester_mask_t;
 
@@ -37,18 +38,18 @@ module evb_desc_store
   } return_stage_t;
 
   // Per-bank arbitration, the port write at index zero
-  requester_mask_t [  NumPorts-1:0]                     request;
-  requester_mask_t [  NumPorts-1:0]                     grant;
-  logic            [  NumPorts-1:0]                     grant_valid;
-  logic            [  NumPorts-1:0][    RequesterW-1:0] grant_index_unused;
-  handle_t         [  NumPorts-1:0]                     ram_addr;
-  logic            [  NumPorts-1:0][         DescW-1:0] ram_rdata;
+  requester_mask_t [  NumPorts-1:0]                  request;
+  requester_mask_t [  NumPorts-1:0]                  grant;
+  logic            [  NumPorts-1:0]                  grant_valid;
+  logic            [  NumPorts-1:0][ RequesterW-1:0] grant_index_unused;
+  handle_t         [  NumPorts-1:0]                  ram_addr;
+  logic            [  NumPorts-1:0][      DescW-1:0] ram_rdata;
 
   // Returns
-  logic            [NumReaders-1:0]                     fire;
-  return_stage_t   [NumReaders-1:0][RamReadLatency-1:0] stage_q;
-  logic            [NumReaders-1:0]                     return_valid_q;
-  desc_t           [NumReaders-1:0]                     return_q;
+  logic            [NumReaders-1:0]                  fire;
+  return_stage_t   [NumReaders-1:0][ReadLatency-1:0] stage_q;
+  logic            [NumReaders-1:0]                  return_valid_q;
+  desc_t           [NumReaders-1:0]                  return_q;
 
   for (genvar b = 0; b < NumPorts; b++) begin : gen_bank
     // Collect the requests for this bank
@@ -82,10 +83,12 @@ module evb_desc_store
     end
 
     evb_ram_1rw #(
-        .Depth(NumHandles),
-        .Width(DescW)
+        .Depth         (NumHandles),
+        .Width         (DescW),
+        .RegisterOutput(1'b0)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (grant_valid[b]),
         .we_i   (grant[b][0]),
         .addr_i (ram_addr[b]),
@@ -113,10 +116,10 @@ module evb_desc_store
       for (int unsigned r = 0; r < NumReaders; r++) begin
         stage_q[r][0].valid <= fire[r];
         stage_q[r][0].bank  <= rd_port_i[r];
-        for (int unsigned k = 1; k < RamReadLatency; k++) begin
+        for (int unsigned k = 1; k < ReadLatency; k++) begin
           stage_q[r][k] <= stage_q[r][k-1];
         end
-        return_valid_q[r] <= stage_q[r][RamReadLatency-1].valid;
+        return_valid_q[r] <= stage_q[r][ReadLatency-1].valid;
       end
     end
   end
@@ -124,8 +127,8 @@ module evb_desc_store
   // Register the returned descriptor of each reader
   always_ff @(posedge clk_i) begin
     for (int unsigned r = 0; r < NumReaders; r++) begin
-      if (stage_q[r][RamReadLatency-1].valid) begin
-        return_q[r] <= ram_rdata[stage_q[r][RamReadLatency-1].bank];
+      if (stage_q[r][ReadLatency-1].valid) begin
+        return_q[r] <= ram_rdata[stage_q[r][ReadLatency-1].bank];
       end
     end
   end
@@ -165,7 +168,7 @@ module evb_desc_store
     end
 
     `EVB_ASSERT(ReturnFollowsRead, return_valid_o[r] |-> outstanding_q != 0)
-    `EVB_ASSERT(ReturnsWithinLatency, outstanding_q <= RamReadLatency + 1)
+    `EVB_ASSERT(ReturnsWithinLatency, outstanding_q <= ReadLatency + 1)
   end
 `endif
 

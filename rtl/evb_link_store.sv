@@ -50,7 +50,7 @@ module evb_link_store
   localparam int unsigned LinkCodeW = CellW + link_check_width(CellW);
   localparam int unsigned NumSlots = NumReadSlots + NumWalkerFrees;
   localparam int unsigned NumPushes = 2;
-  localparam int unsigned StageCount = RamReadLatency;
+  localparam int unsigned StageCount = evb_ram_pkg::single_port_latency(1'b0);
 
   typedef logic [LinkCodeW-1:0] link_code_t;
 
@@ -246,10 +246,12 @@ module evb_link_store
     assign ram_wdata[b] = head_code;
 
     evb_ram_1rw #(
-        .Depth(CellsPerBank),
-        .Width(LinkCodeW)
+        .Depth         (CellsPerBank),
+        .Width         (LinkCodeW),
+        .RegisterOutput(1'b0)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
@@ -278,9 +280,11 @@ module evb_link_store
   // Look the queues up a cycle after each read, from the registered row, so
   // the read choice and the queue compare fall in separate cycles. The entry
   // cannot drain in between, since a bank does not drain in a cycle it is
-  // read. Link writes accepted from the read cycle on are not needed, since a
-  // cell is read only after its fragment has closed, and a port closes after
-  // its link writes.
+  // read. The RAM registers every access and performs it a cycle later, in
+  // the order of the choices, so a drain chosen before the read has reached
+  // the RAM when the read does. Link writes accepted from the read cycle on
+  // are not needed, since a cell is read only after its fragment has closed,
+  // and a port closes after its link writes.
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       stage_d[s].valid     = slot_valid[s];

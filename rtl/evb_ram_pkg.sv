@@ -6,6 +6,13 @@ package evb_ram_pkg;
   localparam int unsigned FlopBitsMax = 4096;
   localparam int unsigned MacroCountMax = 64;
 
+  // Cycles from a request of a single-port RAM to its read data. The request
+  // is registered ahead of the macro, and the macro output is registered
+  // once more where the user asks for it.
+  function automatic int unsigned single_port_latency(bit register_output);
+    return register_output ? 3 : 2;
+  endfunction
+
   // Macros of the PDK, one-port before 1R1W
   typedef enum int unsigned {
     Ram128x64,

@@ -28,13 +28,14 @@ module evb_write_steer
     input  bank_count_t [NumBanks-1:0] alloc_bank_free_i,
     output bank_mask_t                 alloc_take_o,
 
-    // Bank sharing with the reads
+    // Bank sharing with the reads of the same cycle
     input  bank_mask_t read_banks_i,
     input  bank_mask_t request_banks_i,
     output logic       guard_o,
     output bank_mask_t reserve_banks_o,
 
-    // Writes for the banks, one cycle after the choice
+    // Writes for the banks, one cycle after the choice and one cycle ahead of
+    // the bank access
     output logic       [NumWriteSlots-1:0]                slot_valid_o,
     output bank_mask_t [NumWriteSlots-1:0]                slot_bank_o,
     output row_t       [NumWriteSlots-1:0]                slot_row_o,
@@ -95,10 +96,9 @@ module evb_write_steer
 
   // Bank choice
   logic [NumBanks-1:0][NumBanks-1:0] prefer_q;
-  bank_mask_t avail_q;
+  bank_mask_t reserve_first_q;
+  bank_mask_t reserve_second_q;
   bank_mask_t eligible;
-  bank_mask_t reserve_first;
-  bank_mask_t reserve_second;
   bank_mask_t first_bank;
   bank_mask_t second_bank;
   logic write_first;
@@ -259,17 +259,15 @@ module evb_write_steer
   assign guard = (count_q > StageCountW'(HighWater)) || (head_valid && (wait_q[head_q] == WaitMax));
   assign guard_o = guard;
 
-  // Reserve the banks the writes will choose in the next cycle, so that the
-  // reads granted now leave them free. Banks the egresses asked for come
-  // last, so the guard costs reads only when the writes have no other room.
-  // The reservation works from registers alone, since the read grant
-  // follows it in the same cycle.
-  assign reserve_first = pick_bank(avail_q, prefer_q, request_banks_i, 1'b0);
-  assign reserve_second = pick_bank(avail_q, prefer_q, request_banks_i, 1'b1);
-  assign reserve_banks_o = !guard ? '0 : reserve_first |
-      ((count_q >= StageCountW'(2)) ? reserve_second : '0);
+  // Reserve banks for the writes, so that the reads granted in the same cycle
+  // leave them free. Banks the egresses asked for come last, so the guard
+  // costs reads only when the writes have no other room. The candidates are
+  // ranked a cycle ahead and registered, because the read grant and the
+  // write choice both follow the reservation in this cycle.
+  assign reserve_banks_o = !guard ? '0 : reserve_first_q |
+      ((count_q >= StageCountW'(2)) ? reserve_second_q : '0);
 
-  // Choose the banks from those the reads of the same RAM cycle leave free
+  // Choose the banks from those no read of this cycle may take
   assign eligible = alloc_avail_i & ~read_banks_i;
   assign first_bank = pick_bank(eligible, prefer_q, request_banks_i, 1'b0);
   assign second_bank = pick_bank(eligible, prefer_q, request_banks_i, 1'b1);
@@ -339,17 +337,20 @@ module evb_write_steer
     end
   end
 
-  // Rank the banks by free cells, ties to the lower index
+  // Rank the banks by free cells, ties to the lower index, and rank the
+  // reservation candidates for the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avail_q <= '0;
+      reserve_first_q  <= '0;
+      reserve_second_q <= '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         for (int unsigned c = 0; c < NumBanks; c++) begin
           prefer_q[b][c] <= (b < c);
         end
       end
     end else begin
-      avail_q <= alloc_avail_i;
+      reserve_first_q  <= pick_bank(alloc_avail_i, prefer_q, request_banks_i, 1'b0);
+      reserve_second_q <= pick_bank(alloc_avail_i, prefer_q, request_banks_i, 1'b1);
       for (int unsigned b = 0; b < NumBanks; b++) begin
         for (int unsigned c = 0; c < NumBanks; c++) begin
           prefer_q[b][c] <= (b != c) && ((alloc_bank_free_i[b] > alloc_bank_free_i[c]) ||
@@ -413,12 +414,13 @@ module evb_write_steer
   `EVB_ASSERT(OldestWrittenInOrder, write_second |-> write_first)
   `EVB_ASSERT(ReserveOnlyWhenGuarded, !guard |-> (reserve_banks_o == '0))
 
-  // Check that a guarded write gets a reserved bank in the next cycle,
-  // unless its prefetched row was used up meanwhile
-  `EVB_ASSERT(GuardedWriteProceeds,
-              (reserve_banks_o != '0) ##1
-              (head_valid && ((alloc_avail_i & $past(reserve_banks_o)
-              ) != '0)) |-> write_first)
+  // Check that a guarded write takes a bank in the cycle of its reservation,
+  // unless the prefetched rows of the reserved banks were used up, and that
+  // two reserved banks take two cells
+  `EVB_ASSERT(ReservedBanksLeftToWrites, (reserve_banks_o & read_banks_i) == '0)
+  `EVB_ASSERT(GuardedWriteProceeds, ((reserve_banks_o & alloc_avail_i) != '0) |-> write_first)
+  `EVB_ASSERT(GuardedPairProceeds, next_valid && ($countones(reserve_banks_o & alloc_avail_i)
+                                   >= 2) |-> write_second)
 
   // Check that each port holds its cell until it is taken
   for (genvar p = 0; p < NumPorts; p++) begin : gen_hold

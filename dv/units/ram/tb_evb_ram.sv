@@ -2,7 +2,7 @@
 
 module tb_evb_ram;
 
-  localparam int Lanes = 6;
+  localparam int Lanes = 9;
 
   logic clk;
   int cycles;
@@ -83,6 +83,47 @@ module tb_evb_ram;
       .done_o(done[5]),
       .errors_o(errors[5]),
       .checks_o(checks[5])
+  );
+
+  // Single-port RAMs whose users take the macro output directly
+  tb_evb_ram_lane #(
+      .Depth         (64),
+      .Width         (32),
+      .TwoPort       (1'b0),
+      .RegisterOutput(1'b0)
+  ) direct_flops (
+      .clk_i(clk),
+      .cycles_i(cycles),
+      .done_o(done[6]),
+      .errors_o(errors[6]),
+      .checks_o(checks[6])
+  );
+
+  tb_evb_ram_lane #(
+      .Depth         (512),
+      .Width         (112),
+      .TwoPort       (1'b0),
+      .RegisterOutput(1'b0)
+  ) direct_tiled (
+      .clk_i(clk),
+      .cycles_i(cycles),
+      .done_o(done[7]),
+      .errors_o(errors[7]),
+      .checks_o(checks[7])
+  );
+
+  // Macros whose request registers are copied per column
+  tb_evb_ram_lane #(
+      .Depth     (512),
+      .Width     (112),
+      .TwoPort   (1'b0),
+      .CopyFanout(4)
+  ) single_copies (
+      .clk_i(clk),
+      .cycles_i(cycles),
+      .done_o(done[8]),
+      .errors_o(errors[8]),
+      .checks_o(checks[8])
   );
 
   initial begin

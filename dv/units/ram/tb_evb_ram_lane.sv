@@ -1,9 +1,11 @@
 // RAM check at one size
 
 module tb_evb_ram_lane #(
-    parameter int unsigned Depth   = 64,
-    parameter int unsigned Width   = 32,
-    parameter bit          TwoPort = 1'b0
+    parameter int unsigned Depth          = 64,
+    parameter int unsigned Width          = 32,
+    parameter bit          TwoPort        = 1'b0,
+    parameter bit          RegisterOutput = 1'b1,
+    parameter int unsigned CopyFanout     = 8
 ) (
     input  logic clk_i,
     input  int   cycles_i,
@@ -13,7 +15,13 @@ module tb_evb_ram_lane #(
 );
 
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam string Kind = TwoPort ? "1R1W" : "1RW";
+  localparam string Kind = TwoPort ? "1R1W" : (RegisterOutput ? "1RW" : "1RW direct");
+
+  // Edges from a request to its read data: a two-port RAM reads at the first
+  // and registers the macro output at the second; a single-port RAM
+  // registers the request first, and takes the macro output directly when
+  // told to
+  localparam int unsigned Latency = TwoPort ? 2 : (RegisterOutput ? 3 : 2);
 
   logic read;
   logic write;
@@ -23,9 +31,9 @@ module tb_evb_ram_lane #(
   logic [Width-1:0] rdata;
   logic [Width-1:0] reference[Depth];
   bit written[Depth];
-  logic [Width-1:0] stage_data;
-  bit stage_valid;
-  bit stage_known;
+  logic [Width-1:0] stage_data[Latency-1];
+  bit stage_valid[Latency-1];
+  bit stage_known[Latency-1];
   logic [Width-1:0] output_data;
   bit output_known;
   int unsigned window;
@@ -47,10 +55,13 @@ module tb_evb_ram_lane #(
   end else begin : gen_single_port
     // Drive the read address, which the stimulus keeps equal to the write address
     evb_ram_1rw #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth         (Depth),
+        .Width         (Width),
+        .RegisterOutput(RegisterOutput),
+        .CopyFanout    (CopyFanout)
     ) dut (
         .clk_i  (clk_i),
+        .rst_ni (1'b1),
         .req_i  (read || write),
         .we_i   (write),
         .addr_i (raddr),
@@ -109,12 +120,15 @@ module tb_evb_ram_lane #(
     raddr = '0;
     waddr = '0;
     wdata = '0;
-    stage_valid = 1'b0;
-    stage_known = 1'b0;
+    foreach (stage_valid[k]) begin
+      stage_valid[k] = 1'b0;
+      stage_known[k] = 1'b0;
+    end
     output_known = 1'b0;
     window = 0;
     foreach (written[i]) written[i] = 1'b0;
-    $display("tb_evb_ram: %s %0d x %0d, %0d bits", Kind, Depth, Width, Depth * Width);
+    $display("tb_evb_ram: %s %0d x %0d, %0d bits, read data after %0d edges", Kind, Depth, Width,
+             Depth * Width, Latency);
 
     for (int cycle = 0; cycle < cycles_i; cycle++) begin
       @(negedge clk_i);
@@ -142,16 +156,22 @@ module tb_evb_ram_lane #(
 
       @(posedge clk_i);
 
-      // Advance the model: read data appears two edges after the request,
-      // and a read sees the array before this edge's write
-      if (stage_valid) begin
-        output_data  = stage_data;
-        output_known = stage_known;
+      // Advance the model: read data appears Latency edges after the request
+      // and holds until the next read's data, and a read sees the array
+      // before this request's write
+      if (stage_valid[Latency-2]) begin
+        output_data  = stage_data[Latency-2];
+        output_known = stage_known[Latency-2];
       end
-      stage_valid = read;
-      if (stage_valid) begin
-        stage_data  = reference[raddr];
-        stage_known = written[raddr];
+      for (int k = Latency - 2; k > 0; k--) begin
+        stage_valid[k] = stage_valid[k-1];
+        stage_data[k]  = stage_data[k-1];
+        stage_known[k] = stage_known[k-1];
+      end
+      stage_valid[0] = read;
+      if (read) begin
+        stage_data[0]  = reference[raddr];
+        stage_known[0] = written[raddr];
       end
       if (write) begin
         reference[waddr] = wdata;
