@@ -118,11 +118,14 @@ the header.
 
 Each cell goes to ``evb_write_steer``, which takes two ports per cycle into
 a four-entry staging queue, encodes SECDED on entry, and writes two cells per
-cycle into banks that have a prefetched free row and that last cycle's reads
-do not use. When the staging queue holds more than two cells or a cell has
-waited four cycles, its banks are reserved before the reads are granted, so
-reads that all hit one bank cannot starve the writes. The address returns to
-the port two cycles after acceptance. The port keeps the last four addresses
+cycle into banks that have a prefetched free row. The banks are chosen in the
+cycle the reads are granted, and a write keeps out of every bank that an
+unblocked read request names in that cycle, because the granted reads share
+its bank cycle. When the staging queue holds more than two cells or a cell has
+waited four cycles, banks ranked a cycle ahead are reserved for the writes
+and blocked for the reads, so reads that all hit one bank cannot starve the
+writes. The address returns to the port two cycles after acceptance, and the
+cell reaches its bank one cycle later. The port keeps the last four addresses
 and queues one link write per cell from the fifth on. Once the last address
 is back and the last link write is queued, it writes its descriptor into its
 own bank of ``evb_frag_store`` and, one cycle later, closes the fragment.
@@ -345,10 +348,15 @@ row that carry no fragment (two beats each) can leave idle cycles.
      - ``tb/egress_rate`` (``make test UNIT=tb``)
 
 ``evb_buffer`` grants two reads per cycle to different banks, round robin
-over the four outputs, and avoids banks blocked by the link queues. The link
-word of the same cell is read from ``evb_frag_store`` in the same cycle. Data
-reaches the bank two cycles after the grant, the read cell is freed three
-cycles after it, and the data returns, corrected, six cycles after it.
+over the four outputs, and avoids banks blocked by the link queues. In the
+cycle after the grant it drives each bank from its read or its write, and the
+RAM registers that request, so the data bank is read two cycles after the
+grant. The link word of the same cell is requested from ``evb_frag_store`` in
+the cycle after the grant as well, and its link bank is read in the same cycle
+as the data bank. The read cell is freed three cycles after the grant, and the
+data returns, corrected, six cycles after it. So a chain of an output issues
+its next read eight cycles after the last, and four chains give the half cell
+per cycle that a 32-byte output needs.
 
 Memories
 --------
@@ -383,5 +391,13 @@ Memories
      - Flops
 
 The RAM wrappers keep arrays of up to 4,096 bits in flops and tile larger
-ones from the macro shape that wastes least. Read data is valid two cycles
-after the read, because the wrapper registers the macro output once more.
+ones from the macro shape that wastes least. The single-port wrapper
+registers every request and drives the enable, write enable, address and
+write data of the macros from those registers alone. The control and address
+registers are copied for each group of up to eight macros, so a data bank of
+30 macros has four copies. Its read data is valid three cycles after the
+request where the wrapper registers the macro output (data banks), and two
+cycles after it where the user takes the macro output directly (link banks,
+free lists and descriptors). The two-port wrapper reads in the cycle of the
+request and registers the macro output, so its data is valid two cycles after
+the read.
