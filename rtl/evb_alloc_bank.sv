@@ -84,6 +84,8 @@ module evb_alloc_bank
   bank_count_t list_count_q;
   logic list_write;
   logic list_read;
+  bank_count_t list_count_up;
+  bank_count_t list_count_down;
   logic read_issued_q;
   logic read_arrive_q;
   row_t list_rdata;
@@ -183,8 +185,8 @@ module evb_alloc_bank
       (PrefetchCountW + 1)'(read_arrive_q);
   assign bypass = free_ok && (reserved < (PrefetchCountW + 1)'(PrefetchDepth));
   assign list_write = free_ok && !bypass;
-  assign refill_room = (reserved + (PrefetchCountW + 1)'(bypass)) <
-      (PrefetchCountW + 1)'(PrefetchDepth);
+  assign refill_room = bypass ? (reserved < (PrefetchCountW + 1)'(PrefetchDepth - 1)) :
+      (reserved < (PrefetchCountW + 1)'(PrefetchDepth));
 
   // Refill from never-used rows first, then from the RAM
   assign lazy_left = (lazy_next_q != RowsPerBank);
@@ -229,7 +231,12 @@ module evb_alloc_bank
 
   // Hide the prefetched row in the reinit cycle so nothing is taken then
   assign avail_o = (prefetch_count_q != '0) && !reinit_i;
-  assign row_o   = prefetch_q[prefetch_rd_q];
+  assign row_o = prefetch_q[prefetch_rd_q];
+
+  // Form the list count for a write and for a read, so the late decision
+  // only selects. A write and a read never share a cycle.
+  assign list_count_up = list_count_q + 1'b1;
+  assign list_count_down = list_count_q - 1'b1;
 
   // Lazy counter and free-list pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,10 +255,14 @@ module evb_alloc_bank
       read_issued_q <= 1'b0;
       read_arrive_q <= 1'b0;
     end else begin
-      lazy_next_q   <= lazy_next_q + bank_count_t'(lazy_push);
-      list_head_q   <= list_head_q + row_t'(list_read);
-      list_tail_q   <= list_tail_q + row_t'(list_write);
-      list_count_q  <= list_count_q + bank_count_t'(list_write) - bank_count_t'(list_read);
+      lazy_next_q <= lazy_next_q + bank_count_t'(lazy_push);
+      if (list_write) begin
+        list_tail_q  <= list_tail_q + 1'b1;
+        list_count_q <= list_count_up;
+      end else if (list_read) begin
+        list_head_q  <= list_head_q + 1'b1;
+        list_count_q <= list_count_down;
+      end
       read_issued_q <= list_read;
       read_arrive_q <= read_issued_q;
     end

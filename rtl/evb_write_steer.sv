@@ -85,6 +85,8 @@ module evb_write_steer
   logic [StagePtrW-1:0] tail_q;
   logic [StageCountW-1:0] count_q;
   logic [StageCountW-1:0] count_d;
+  logic [StageCountW-1:0] staged;
+  logic accept;
   logic [StagePtrW-1:0] next_ptr;
   port_t head_port;
   port_t next_port;
@@ -99,6 +101,8 @@ module evb_write_steer
   bank_mask_t reserve_first_q;
   bank_mask_t reserve_second_q;
   bank_mask_t eligible;
+  logic eligible_one;
+  logic eligible_two;
   bank_mask_t first_bank;
   bank_mask_t second_bank;
   logic write_first;
@@ -165,7 +169,15 @@ module evb_write_steer
     end
   end
 
-  assign request = wr_valid_i & ~wr_ready_o & {NumPorts{count_d <= AcceptLimit}};
+  // Take new cells while the queue keeps at most AcceptLimit after this
+  // cycle. The count before the writes is formed from registers, so the late
+  // write decisions only select.
+  assign staged = count_q + pushes;
+  assign accept = (staged <= AcceptLimit) ||
+      ((staged == AcceptLimit + 1'b1) && write_first) ||
+      ((staged == AcceptLimit + 2'd2) && write_second);
+
+  assign request = wr_valid_i & ~wr_ready_o & {NumPorts{accept}};
   assign double_request = {request & ~at_or_after, request & at_or_after};
 
   // Count the requests ahead of each position, up to two, in log steps
@@ -271,8 +283,19 @@ module evb_write_steer
   assign eligible = alloc_avail_i & ~read_banks_i;
   assign first_bank = pick_bank(eligible, prefer_q, request_banks_i, 1'b0);
   assign second_bank = pick_bank(eligible, prefer_q, request_banks_i, 1'b1);
-  assign write_first = head_valid && (first_bank != '0);
-  assign write_second = write_first && next_valid && (second_bank != '0);
+  // Write as many cells as there are eligible banks, which the bank choice
+  // needs not be waited for to tell
+  always_comb begin
+    eligible_one = 1'b0;
+    eligible_two = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      eligible_two = eligible_two || (eligible_one && eligible[b]);
+      eligible_one = eligible_one || eligible[b];
+    end
+  end
+
+  assign write_first  = head_valid && eligible_one;
+  assign write_second = write_first && next_valid && eligible_two;
   assign alloc_take_o = (write_first ? first_bank : '0) | (write_second ? second_bank : '0);
 
   always_comb begin
@@ -408,6 +431,9 @@ module evb_write_steer
   `EVB_ASSERT(StageCountInRange, count_q <= StageCountW'(StageDepth))
   `EVB_ASSERT(TakesAvailable, (alloc_take_o & ~alloc_avail_i) == '0)
   `EVB_ASSERT(TwoBanksDiffer, write_second |-> (first_bank != second_bank))
+  `EVB_ASSERT(FirstWriteHasBank, write_first |-> first_bank != '0)
+  `EVB_ASSERT(SecondWriteHasBank, write_second |-> second_bank != '0)
+  `EVB_ASSERT(AcceptMatchesCount, accept == (count_d <= AcceptLimit))
   `EVB_ASSERT(FirstBankOneHot, $onehot0(first_bank))
   `EVB_ASSERT(SecondBankOneHot, $onehot0(second_bank))
   `EVB_ASSERT(WritesAvoidReads, (alloc_take_o & read_banks_i) == '0)
