@@ -65,6 +65,9 @@ module evb_link_queue
   logic                   pop;
   logic       [Depth-1:0] match;
   cell_addr_t             lookup_next;
+  logic       [Depth-1:0] aged;
+  logic       [Depth-1:0] head_slot;
+  count_t                 count_kept;
   logic                   urgent;
 
   assign pop = pop_i && occupied_q[head_q];
@@ -125,13 +128,21 @@ module evb_link_queue
     count_d = count_q + count_t'(push_valid_i[0]) + count_t'(push_valid_i[1]) - count_t'(pop);
   end
 
-  // Flag the bank for a drain once an entry is old or the queue is deep
+  // Flag the bank for a drain once an entry is old or the queue is deep. The
+  // pop arrives late, so both outcomes are formed and the pop selects.
+  assign count_kept = count_q + count_t'(push_valid_i[0]) + count_t'(push_valid_i[1]);
+
   always_comb begin
-    urgent = count_d > HighWaterCount;
+    head_slot = '0;
+    head_slot[head_q] = 1'b1;
     for (int unsigned e = 0; e < Depth; e++) begin
-      if (occupied_d[e] && age_d[e] == MaxAge) begin
-        urgent = 1'b1;
-      end
+      aged[e] = occupied_q[e] && (age_q[e] >= MaxAge - 1'b1) && !push_slot[0][e] &&
+          !push_slot[1][e];
+    end
+    if (pop) begin
+      urgent = (count_kept > HighWaterCount + 1'b1) || ((aged & ~head_slot) != '0);
+    end else begin
+      urgent = (count_kept > HighWaterCount) || (aged != '0);
     end
   end
 
@@ -199,6 +210,22 @@ module evb_link_queue
   `EVB_ASSERT(LiveOnlyWhenOccupied, (live_q & ~occupied_q) == '0)
   `EVB_ASSERT(OneLiveEntryPerRow, $onehot0(match))
   `EVB_ASSERT(PopOnlyWhenOccupied, pop_i |-> head_valid_o)
+
+`ifndef SYNTHESIS
+  // Check the urgent flag against the next state it is formed ahead of
+  logic urgent_next;
+
+  always_comb begin
+    urgent_next = count_d > HighWaterCount;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (occupied_d[e] && age_d[e] == MaxAge) begin
+        urgent_next = 1'b1;
+      end
+    end
+  end
+
+  `EVB_ASSERT(UrgentMatchesNextState, urgent == urgent_next)
+`endif
   `EVB_ASSERT_KNOWN(ControlKnown, {occupied_q, head_q, tail_q, count_q, urgent_o})
   `EVB_ASSERT_INIT(DepthPowerOfTwo, Depth >= 2 && (Depth & (Depth - 1)) == 0)
   `EVB_ASSERT_INIT(HighWaterBelowDepth, HighWater < Depth)

@@ -86,6 +86,7 @@ module evb_link_store
   row_t        [    NumBanks-1:0]                 head_row;
   cell_addr_t  [    NumBanks-1:0]                 head_next;
   logic        [    NumBanks-1:0]                 drain;
+  logic        [    NumBanks-1:0]                 read_any;
   logic        [    NumBanks-1:0]                 lookup_hit;
   cell_addr_t  [    NumBanks-1:0]                 lookup_next;
   logic        [    NumBanks-1:0]                 urgent;
@@ -239,10 +240,13 @@ module evb_link_store
         .code_o(head_code)
     );
 
-    assign drain[b]     = head_valid[b] && !buffer_banks[b] && !walker_banks[b];
-    assign ram_req[b]   = buffer_banks[b] || walker_banks[b] || drain[b];
-    assign ram_we[b]    = drain[b];
-    assign ram_addr[b]  = drain[b] ? head_row[b] : read_row[b];
+    // Select the access by the reads alone, since the walker's picks arrive
+    // late and a drain is whatever the reads leave
+    assign read_any[b]  = buffer_banks[b] || walker_banks[b];
+    assign drain[b]     = head_valid[b] && !read_any[b];
+    assign ram_req[b]   = read_any[b] || head_valid[b];
+    assign ram_we[b]    = !read_any[b];
+    assign ram_addr[b]  = read_any[b] ? read_row[b] : head_row[b];
     assign ram_wdata[b] = head_code;
 
     evb_ram_1rw #(
