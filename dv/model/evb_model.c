@@ -414,7 +414,7 @@ long long fragment_lookup_hi(const model_fragment *fragment)
     if (fragment->word2_cycle < 0) {
         return fragment->last_cycle + CLOSE_MARGIN;
     }
-    return fragment->lookup_held ? NEVER_CYCLE : fragment->word2_cycle + OPEN_LATENCY;
+    return fragment->lookup_held ? NEVER_CYCLE : fragment->word2_cycle + LOOKUP_LATENCY;
 }
 
 /* Input timing reported by the testbench */

@@ -24,6 +24,10 @@
  * many cycles of the transfer of its word 2 */
 #define OPEN_LATENCY 12
 
+/* Headers of one event from every port can meet in the ID lane, which takes
+ * one a cycle, so a header is answered this many cycles after its word 2 */
+#define LOOKUP_LATENCY (OPEN_LATENCY + MAX_PORTS)
+
 /* Out-of-order events held at once */
 #define OUT_OF_ORDER_PLACES 8
 

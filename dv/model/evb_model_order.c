@@ -50,7 +50,7 @@ static void fragment_lookup(const model_fragment *fragment, int may_retry, long 
 {
     *lo = fragment_lookup_lo(fragment);
     if (fragment->word2_cycle >= 0) {
-        *hi = fragment->word2_cycle + OPEN_LATENCY;
+        *hi = fragment->word2_cycle + LOOKUP_LATENCY;
     } else {
         *hi = may_retry ? NEVER_CYCLE : fragment->last_cycle + CLOSE_MARGIN;
     }
@@ -296,7 +296,7 @@ void model_mark_lookups(void)
 
         if (fragment->word2_cycle >= 0) {
             fragment->lookup_held = port_stalled(fragment->port, fragment->word2_cycle,
-                                                 fragment->word2_cycle + OPEN_LATENCY + 2);
+                                                 fragment->word2_cycle + LOOKUP_LATENCY + 2);
         }
     }
 }
@@ -327,7 +327,7 @@ void model_settle_out_of_order(void)
         entry->admitted = has_outcome(event);
         entry->refused = !entry->admitted && !event->lossless &&
                          refused_event(event, &certain_refusal);
-        if (!entry->admitted && !entry->refused) {
+        if (!entry->admitted && !entry->refused && !event->lossless) {
             continue;
         }
         fill_entry(entry, event);
@@ -395,7 +395,7 @@ void model_settle_out_of_order(void)
             no_place(entries, count, index, entry->first_lookup_lo, entry->first_lookup_hi, 1)) {
             if (entry->refused && certain_refusal) {
                 full_lo++;
-            } else if (entry->admitted && event->lossless) {
+            } else if (event->lossless) {
                 full_lo++;
             } else if (entry->admitted) {
                 model_mismatch("lossy event %u opened out of order between cycles %lld and %lld, "

@@ -999,14 +999,15 @@ endtask
 // Lossless class: the ninth out-of-order open waits until a place is freed
 task automatic test_id_order_full_lossless();
   localparam int unsigned Timeout = 2000;
+  localparam int unsigned Resend = 1000;
   localparam int unsigned WakeBound = 600;
   bit [31:0] newest;
   longint start;
   longint ninth;
   longint resumed;
   longint freed;
-  longint deadline;
   tb_frag frag;
+  tb_frag lost;
   logic [31:0] value;
 
   stats_out_of_order = 1'b1;
@@ -1018,8 +1019,15 @@ task automatic test_id_order_full_lossless();
   frag = plan_fragment(1, newest, 0, 1, 6);
   frag.gap = 30;
 
-  // Check that port 1 is held while the eight wait for their timeout
-  wait_cycles(int'(Timeout) / 2 + 200);
+  // Send the fragments port 0 lost of the eight, well before event 100 times
+  // out, so that they complete and free their places
+  for (int k = 0; k < int'(OutOfOrderPlaces); k++) begin
+    lost = plan_fragment(0, 32'(10 + k), 0, 1, 4);
+    lost.not_before = start + Resend;
+  end
+
+  // Check that port 1 is held while the eight wait for port 0
+  wait_cycles(int'(Resend) - 100);
   if (frag_tready[1]) tb_fail("port 1 takes words while its ninth out-of-order header waits");
   if (links[1].current == frag && links[1].index > 0)
     tb_fail("port 1 sent event 100 while its ninth out-of-order event was refused");
@@ -1033,23 +1041,19 @@ task automatic test_id_order_full_lossless();
   wait_drained();
 
   // Check the wake against the first place that was freed, which no event
-  // can free before the deadline of event 10
+  // can free before port 0 completes event 10
   if (!emitted_cycle.exists(32'd10)) begin
     tb_fail("event 10 was not sent");
   end else begin
     freed = emitted_cycle[32'd10];
-    deadline = evb_model_event_deadline(32'd10, 0);
-    note($sformatf(
-         "event 10 deadline %0d, left at cycle %0d, port 1 sent event 100 from cycle %0d",
-         deadline,
-         freed,
-         resumed
-         ));
-    if (resumed < deadline) tb_fail("port 1 went on before an out-of-order place could free");
+    note($sformatf("event 10 left at cycle %0d, port 1 sent event 100 from cycle %0d", freed,
+                   resumed));
+    if (resumed < start + Resend) tb_fail("port 1 went on before an out-of-order place could free");
     if (resumed > freed + WakeBound)
       tb_fail($sformatf("port 1 waited %0d cycles after a place was freed", resumed - freed));
   end
-  for (int k = 0; k <= int'(OutOfOrderPlaces); k++) expect_sent(32'(10 + k), 1'b1, 16'h2);
+  for (int k = 0; k < int'(OutOfOrderPlaces); k++) expect_sent(32'(10 + k), 1'b0, 16'h3);
+  expect_sent(32'(ninth), 1'b1, 16'h2);
   expect_sent(newest, 1'b0, 16'h3);
   for (int k = 1; k <= int'(OutOfOrderPlaces); k++) begin
     if (emitted_serial.exists(32'(10 + k)) && emitted_serial.exists(32'(9 + k)) &&
