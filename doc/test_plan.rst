@@ -176,10 +176,11 @@ Out-of-order opens
        at least one out-of-order open.
    * - Out-of-order places full, lossless class
      - ``tb/id_order_full_lossless``
-     - Eight events held out of order. Port 1 stops with its ninth header,
-       sends no further fragment until the first place frees at a timeout,
-       goes on within 600 cycles of it, and loses no fragment.
-       ``OUT_OF_ORDER_FULL`` counts at least one refusal.
+     - Eight events held out of order. Port 1 stops with its ninth header
+       and sends no further fragment until port 0 completes the eight and the
+       first of them leaves. It goes on within 600 cycles of that and loses
+       no fragment, and the ninth event leaves as a partial event ahead of
+       the newer one. ``OUT_OF_ORDER_FULL`` counts at least one refusal.
    * - Out-of-order places full, lossy class
      - ``tb/id_order_full_lossy``
      - The ninth event is dropped whole and never sent, also when the
