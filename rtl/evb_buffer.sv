@@ -327,6 +327,12 @@ module evb_buffer
         end
         ecc_stat_q.corrected[s]     <= code_valid_q[s] && (word_single[s] != '0);
         ecc_stat_q.uncorrectable[s] <= code_valid_q[s] && (word_double[s] != '0);
+
+        // Count the link word too, except at a chain end, whose link was never written
+        ecc_stat_q.corrected[NumReadSlots+s] <= code_valid_q[s] && !code_chain_end_q[s] &&
+            code_link_q[s].corrected;
+        ecc_stat_q.uncorrectable[NumReadSlots+s] <= code_valid_q[s] && !code_chain_end_q[s] &&
+            code_link_q[s].uncorrectable;
       end
     end
   end

@@ -181,12 +181,14 @@ module evb_csr_stats
     for (int unsigned p = 0; p < NumPorts; p++) begin
       truncated = truncated + step_t'(ingress_q[p].truncated && ingress_q[p].accepted);
     end
-    global_step_d[GlobalCorrected] = step_t'(buffer_ecc_q.corrected[0]) +
-        step_t'(buffer_ecc_q.corrected[1]) + step_t'(link_ecc_q.corrected[0]) +
-        step_t'(link_ecc_q.corrected[1]);
-    global_step_d[GlobalUncorrectable] = step_t'(buffer_ecc_q.uncorrectable[0]) +
-        step_t'(buffer_ecc_q.uncorrectable[1]) + step_t'(link_ecc_q.uncorrectable[0]) +
-        step_t'(link_ecc_q.uncorrectable[1]);
+    global_step_d[GlobalCorrected] = '0;
+    global_step_d[GlobalUncorrectable] = '0;
+    for (int unsigned k = 0; k < NumEccFlags; k++) begin
+      global_step_d[GlobalCorrected] = global_step_d[GlobalCorrected] +
+          step_t'(buffer_ecc_q.corrected[k]) + step_t'(link_ecc_q.corrected[k]);
+      global_step_d[GlobalUncorrectable] = global_step_d[GlobalUncorrectable] +
+          step_t'(buffer_ecc_q.uncorrectable[k]) + step_t'(link_ecc_q.uncorrectable[k]);
+    end
     global_step_d[GlobalDoubleFree] = step_t'(double_free_q);
     global_step_d[GlobalLeaked] = leak_q ? step_t'(leak_cells_q) : '0;
     global_step_d[GlobalLost] = step_t'(lost_q);

@@ -393,9 +393,12 @@ package evb_pkg;
     class_t [NumCommitSlots-1:0] timed_out_cls;
   } table_stat_t;
 
+  // One flag per read slot for data words, then one per slot for link words
+  localparam int unsigned NumEccFlags = 2 * NumReadSlots;
+
   typedef struct packed {
-    logic [1:0] corrected;
-    logic [1:0] uncorrectable;
+    logic [NumEccFlags-1:0] corrected;
+    logic [NumEccFlags-1:0] uncorrectable;
   } ecc_stat_t;
 
   typedef struct packed {

@@ -424,6 +424,9 @@ module tb_evb_buffer;
           if (x.inject == InjectSingle) begin
             corrected_now++;
           end
+          if (x.link_unc && !x.chain_end) begin
+            uncorrectable_now++;
+          end
           expect_true(diff == '0, $sformatf("egress %0d cell %0d data differs", e, x.addr));
           expect_true(ret[e].data_error == (x.inject == InjectDouble), $sformatf(
                       "egress %0d cell %0d data_error %0b", e, x.addr, ret[e].data_error));
