@@ -2,16 +2,19 @@ Event table protocol models
 ===========================
 
 The event table's open, lookup, close, expiry, retire, late and free protocol is
-model-checked in Murphi with rumur. Two models cover it. The message model
+model-checked in Murphi with rumur. Three models cover it. The message model
 checks the protocol between the units as asynchronous messages. The ID lane
 model checks the four-stage lookup pipeline cycle by cycle against an atomic
-reference. Both are small on purpose: they use the smallest sizes at which
-requests meet on one handle, one set and one table entry.
+reference. The out-of-order model checks, also as messages, the out-of-order
+opens of an ID-ordered class in data-driven mode, the scheduler's out-of-order
+set and its places, the watermark and the offer delay. All are small on
+purpose: they use the smallest sizes at which requests meet on one handle, one
+set, one table entry and one out-of-order place.
 
 Running the models
 ------------------
 
-You run both models with ``make model``. The target calls ``dv/murphi/run.sh``,
+You run the models with ``make model``. The target calls ``dv/murphi/run.sh``,
 which generates each verifier with rumur, compiles it with ``cc -O2 -mcx16``
 under ``build/murphi/`` and runs it with a limit of five minutes. The script
 prints each step and fails if rumur or the compiler is missing, a model does not
@@ -81,7 +84,8 @@ start-of-run command is accepted whenever the block is drained.
 The message model leaves out the following, to finish within five minutes:
 
 * ports send only the newest event ID, so a slow port that sends an older ID
-  after a newer one exists is not covered;
+  after a newer one exists is not covered here (the out-of-order model covers
+  it in data-driven mode);
 * IDs advance only while every live ID and register stays within the live span,
   so a tombstone can never survive a full wrap of the ID space (see the open
   point below);
@@ -149,11 +153,113 @@ forwarding logic is not exercised), the egress and walker (a handle is freed as
 soon as its conditions hold, which is the fastest reuse), and more than one
 accept in the lane.
 
+Out-of-order model
+------------------
+
+``evb_out_of_order.m`` models data-driven building with two ID-ordered
+classes on one destination. Each port sends its headers in ascending ID order
+and can lose any fragment by skipping its ID, so a newer event can open before
+an older one. The ID lane decides each header in one step against the
+watermark, the newest opened ID of the class, the free handles and the place
+credits. A header of no open event that is not late and is older than the
+newest opened ID of its class opens out of order and takes a place. Without a
+free handle, or without a place where one is needed, class 0 answers retry
+and class 1 drops the whole event and moves its watermark. A retrying port
+sleeps until a release after its decision (a returned place or a freed
+handle).
+
+The steps that the design spreads over several cycles are separate rules, so
+they interleave with everything else:
+
+* an out-of-order open reaches the set one step after its decision;
+* a commit (completion, or timeout at any moment) is followed by the retire
+  and the watermark update, and until then a header of the event finds the
+  closed handle and is late;
+* a dispatched or skipped out-of-order event returns its place to the lane
+  one step later, and the release is stepped with the returned credit;
+* a handle is freed after its event has been dispatched or skipped and its
+  retire has been applied.
+
+Each class offers the older of its linked head and its oldest set entry. The
+offer delay of 16 cycles is modelled as a condition rather than a count: an
+ID-ordered event is offered only once the watermark update of its close has
+been applied and no out-of-order open of its class is between the decision
+and the set. This is what the delay must cover, as *Brandenburg-EVB design*,
+section Output path, derives it. A discarded event (class 0 on timeout) is
+skipped when it is the offered event. A timed-out event of class 1 is sent as
+a partial event.
+
+It checks:
+
+* order: each class leaves in ascending ID order (serial arithmetic), and the
+  linked queues ascend;
+* data: every accepted fragment ends exactly once, as sent or as an error
+  record of a discarded event, before its handle is freed;
+* whole-event drop and lateness: no event ID is opened twice, a dropped event
+  is never opened and no header joins it;
+* places: the free places and the places held total 2, the places a class
+  holds equal its out-of-order events not yet dispatched or skipped plus its
+  returns in flight, and a lossless class that holds no place always finds
+  one free;
+* progress: a port sleeping on retry always has a release still to come (a
+  handle in use or a place being returned), and no state is left without an
+  enabled rule;
+* unexpected messages: a dispatch of a linked event that is not the head of
+  its queue, a dispatch of an out-of-order event that is not in the set, and
+  a second header of one event from one port fail an assertion.
+
+.. list-table:: Out-of-order model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Ports
+     - 2, both expected by both classes
+   * - Handles
+     - 3
+   * - Out-of-order places
+     - 2
+   * - Event IDs
+     - modulo 8 (newer means 1 to 3 ahead), ports send the newest 3
+   * - Classes
+     - class 0 lossless, discarding on timeout, class 1 lossy, forwarding
+       partial events, both ID-ordered
+   * - Destinations
+     - 1
+
+The out-of-order model leaves out the following, to finish within five
+minutes:
+
+* the table itself. Tombstones are taken as forgotten at once, so lateness
+  rests on the watermark alone, which is the weakest case the specification
+  allows;
+* cells and shares, so a refusal for space means no free handle;
+* a fragment is one message, accepted with its header, so fragments that end
+  after the close are not covered here (the message model covers them);
+* the configuration with both classes lossless. With 3 handles two classes
+  cannot both hold out-of-order events, and the run with it did not finish in
+  five minutes, so only the reservation of class 0 against the lossy class 1
+  is checked;
+* trigger-driven mode, in which no event opens out of order;
+* liveness, which rumur did not prove in five minutes. The sleeping-port
+  invariant stands in for the lost wake-up it would find;
+* registers are cleared once they are 3 behind the newest ID, the scaled
+  counterpart of 2^30, and the check of a header far older than the newest
+  opened ID never fires at this size;
+* destination policy, deficit round robin and the registered compare of the
+  head choice.
+
+The ID lane model is not extended for out-of-order opens. The decide stage
+against the watermark update and the place credits, cycle by cycle, is not
+model-checked.
+
 Results
 -------
 
-These are the figures of ``make model`` on an 8-core machine shared with other
-jobs, about 2 minutes 10 seconds in all. Run times depend on the load.
+The first two rows are the figures of ``make model`` on an 8-core machine
+shared with other jobs. The out-of-order model was run alone with two
+verifier threads on the same machine under heavy load, where it is close to
+the five-minute limit. Run times depend on the load.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -173,12 +279,18 @@ jobs, about 2 minutes 10 seconds in all. Run times depend on the load.
      - 2,271,608
      - 35 s
      - no error
+   * - evb_out_of_order
+     - 5,335,519
+     - 28,126,231
+     - 238 s
+     - no error
 
 Counterexamples and decisions
 -----------------------------
 
 Each counterexample below was found by a run of the design as first described
-in *Brandenburg-EVB design*, section Event table. The models now contain the
+in *Brandenburg-EVB design*, section Event table, or, for cases 7 to 9, by a
+run of the out-of-order model with one condition of the design removed. The models now contain the
 fix, and each decision must go into the specification.
 
 1. **Handle freed while a late fragment waits for the walker** (message model).
@@ -225,6 +337,33 @@ fix, and each decision must go into the specification.
    cycle or later wakes the port. A held accept is offered again in the same
    way.
 
+7. **Offer ahead of an open on its way to the set** (out-of-order model, with
+   the offer condition reduced to the watermark update). Class 1 IDs 0 and 1
+   are issued. Port 0 loses ID 0 and sends ID 1, which opens in order. Port 1
+   sends ID 0, which opens out of order and takes a place. Both time out and
+   both watermark updates are applied. ID 1 is offered and sent before the
+   open of ID 0 has reached the set, and ID 0 is sent after it. Decision: an
+   ID-ordered event is not offered while an out-of-order open of its class
+   decided before its close moved the watermark can still be on its way to
+   the set.
+
+8. **Offer ahead of the watermark update** (out-of-order model, with the offer
+   condition reduced to the set fill). Class 1 IDs 0, 1 and 2 are issued. ID 0
+   opens from port 1, ID 2 opens from port 0 (which lost ID 1), and port 1
+   sends ID 1. IDs 0 and 2 time out and are sent before their watermark
+   updates are applied. The header of ID 1 is then decided, finds no
+   watermark, opens out of order and leaves after ID 2. Decision: an ID-ordered
+   event is offered only after the watermark update of its close is visible to
+   the decide stage. Together with case 7 this is the 16-cycle offer delay.
+
+9. **Handle freed ahead of its retire** (out-of-order model, with the free
+   condition reduced to dispatch or skip). Class 0 ID 0 opens from port 0 and
+   times out. It is discarded, skipped at the head of its queue and its handle
+   is freed before the retire and watermark update of its close. Port 1's
+   header of ID 0 then finds neither a table entry nor a watermark and opens
+   ID 0 a second time. Decision: a handle is freed only after the retire and
+   watermark update of its close.
+
 Other decisions
 ---------------
 
@@ -239,6 +378,11 @@ These were needed to write the models and must also go into the specification.
   later accept overtakes it.
 * A lossless class in data-driven mode and a held accept are woken by any
   release after the decision (cells, shares, handles or table entries).
+* A returned out-of-order place is a release, stepped in the cycle its credit
+  reaches the lane, not in the cycle the scheduler frees it. A retry decided
+  between the two would otherwise sleep with a place free.
+* A dropped lossy event moves its class's watermark in the decision, so its
+  later headers are late even when no tombstone is written.
 
 Open points
 -----------
@@ -316,6 +460,26 @@ The expected outcomes assume the decisions above.
        freed, and no later release follows.
      - The port re-sends without another release, the event opens, and no
        fragment is dropped.
+   * - Open on its way to the set
+     - Data-driven ID-ordered class with forward on timeout and the shortest
+       timeout. Port 0 loses ID n and sends ID n+1, and port 1 sends ID n so
+       that it is decided within 8 cycles before ID n+1 closes. Sweep the
+       arrival of ID n over the 16 cycles around that close.
+     - ID n is either late or opens out of order. If it opens, ID n leaves
+       before ID n+1. No event leaves after a newer event of its class.
+   * - Watermark ahead of the offer
+     - Data-driven ID-ordered class with forward on timeout. Events n and n+2
+       open, port 0 loses ID n+1, and both time out in the same cycle. Port 1
+       sends ID n+1 in each of the 16 cycles after that commit.
+     - ID n+1 is late, or opens out of order and leaves between n and n+2.
+       ID n+2 never leaves before an event with a lower ID that is still
+       sent.
+   * - Free after the retire
+     - Data-driven ID-ordered class with discard on timeout and the shortest
+       timeout. Port 0 sends ID n and port 1 sends nothing until the event
+       times out, then sends ID n in each of the 8 cycles after the commit.
+     - Every header of ID n from port 1 is late. ID n is not opened again and
+       is recorded once as timed out.
    * - Tombstone after a wrap
      - Open and close an event with ID x. Then send events whose IDs step
        through the 32-bit space in increments below 2^30 and map to other sets,

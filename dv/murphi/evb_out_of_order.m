@@ -213,7 +213,7 @@ begin
 end;
 
 
--- Offer of a class: the older of its linked head and its oldest set entry
+-- Pick the older of the linked head and the oldest set entry
 
 function in_set(h: handle_t; c: class_t): boolean;
 begin
@@ -257,7 +257,7 @@ begin
   end;
 end;
 
--- Configurations
+-- Configuration
 
 startstate "configure"
 begin
@@ -491,7 +491,7 @@ begin
   commit(h, true);
 end;
 
--- Retire to a tombstone and move the watermark
+-- Retire and move the watermark
 rule "watermark update"
   handle[h].state = HANDLE_CLOSED & handle[h].watermark_pending
 ==>

@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 source_dir="$root/dv/murphi"
 build_dir="$root/build/murphi"
 limit_seconds=300
-models="evb_protocol evb_id_lane"
+models="evb_protocol evb_id_lane evb_out_of_order"
 
 # Check the tools
 for tool in rumur cc timeout; do
