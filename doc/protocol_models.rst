@@ -236,10 +236,12 @@ minutes:
 * cells and shares, so a refusal for space means no free handle;
 * a fragment is one message, accepted with its header, so fragments that end
   after the close are not covered here (the message model covers them);
-* the configuration with both classes lossless. With 3 handles two classes
-  cannot both hold out-of-order events, and the run with it did not finish in
-  five minutes, so only the reservation of class 0 against the lossy class 1
-  is checked;
+* the configuration with both classes lossless. Both configurations
+  together run past five minutes, so ``make model`` checks only the lossy
+  class 1. With class 1 made lossless (one line of the start state) the model
+  was run once by hand with no error found, 4,156,663 states in 166 s. With
+  3 handles two classes cannot both hold out-of-order events, so the
+  reservation is exercised only as a refusal of the second place;
 * trigger-driven mode, in which no event opens out of order;
 * liveness, which rumur did not prove in five minutes. The sleeping-port
   invariant stands in for the lost wake-up it would find;
