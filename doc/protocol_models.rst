@@ -208,6 +208,11 @@ It checks:
   its queue, a dispatch of an out-of-order event that is not in the set, and
   a second header of one event from one port fail an assertion.
 
+Out-of-order opens, a lossy refusal for want of a place, and a lossless
+retry for want of a place (with both places held or still on their way back
+to the lane) are all reached. This was confirmed by runs with an error placed
+on each of these outcomes.
+
 .. list-table:: Out-of-order model sizes
    :header-rows: 1
 
