@@ -1002,7 +1002,10 @@ task automatic test_id_order_lost();
   all = 16'(AllPorts);
   stats_out_of_order = 1'b1;
   note("ID-ordered data-driven class, port 0 loses event 10");
-  set_class(0, class_ctrl(1, 1, PolicyModulo, 1), AllPorts, Timeout);
+
+  // Share one cell per port, which the fragments need, so that the six
+  // events port 0 opens ahead leave room for event 10 to open
+  set_class(0, class_ctrl(1, 1, PolicyModulo, 1), AllPorts, Timeout, 1);
   cfg_write(RegDestEnable, 32'h1);
   for (int e = 8; e < 10; e++) plan_event(32'(e), 0, AllPorts, 0, 16, random_bcid());
   wait_drained();
