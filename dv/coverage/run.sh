@@ -28,10 +28,15 @@ rm -rf "$data_dir" "$out_dir/annotate"
 rm -f "$out_dir"/merged.dat "$out_dir"/summary.txt "$out_dir"/uncovered.txt
 mkdir -p "$data_dir"
 
-# Build every unit folder and the reduced top-level build with coverage, and
-# run their tests. The full top-level build takes too long to compile with
-# coverage, so the top level is measured at the reduced size.
-folders=(dv/units/*/ dv/tb_reduced/)
+# Build every unit folder with coverage and run its tests. COVERAGE_TOP=1 adds
+# the reduced top-level build. It is left out by default because its C++
+# compile does not finish in the time of a CI run: every test task is inlined
+# into the testbench's main process, which becomes one function of about
+# 300,000 lines.
+folders=(dv/units/*/)
+if [[ ${COVERAGE_TOP:-0} == 1 ]]; then
+    folders+=(dv/tb_reduced/)
+fi
 export VERILATOR_SIM_FLAGS="${VERILATOR_SIM_FLAGS:---assert} --coverage-line --coverage-user $here/coverage.vlt"
 export VERILATOR_COVERAGE_DIR=$data_dir
 echo "coverage: building and running ${#folders[@]} test folders, $jobs at a time"
