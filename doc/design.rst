@@ -383,8 +383,8 @@ Memories
    * - Allocation state
      - 32,768 bits
      - Flops, 4,096 per bank
-   * - Tags, per-event state, deadlines
-     - 2 x 128 x 128 and smaller
+   * - Tags, per-event state, deadlines, scheduler event IDs
+     - 2 x 128 x 128 and smaller (event IDs 512 x 32)
      - fakeregfile_128x64 macros, or flops at 4,096 bits and below
    * - Done flags, way state, overflow entries
      - 512 x 16 and smaller

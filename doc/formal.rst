@@ -3,7 +3,9 @@ Formal proofs
 
 The proofs run on the formal build (``EVB_BUILD_FORMAL``): 4 ports, 32 cells
 in 8 banks of 4, and 8 handles. Each proof is a SymbiYosys job in
-``dv/formal``. ``make formal`` runs all of them and fails if any proof fails,
+``dv/formal``. ``make formal`` runs the jobs listed in
+``dv/formal/ci_proofs.txt``, which CI runs, and ``make formal-all`` runs every
+job. Each fails if any of its proofs fails,
 ends undecided or cannot run. The jobs run in parallel, ``FORMAL_JOBS`` at a
 time (half the cores by default), each with a limit of ``FORMAL_TIMEOUT``
 seconds (300 by default), and write their results below ``$(BUILD)/formal``.
@@ -159,7 +161,7 @@ every reachable state.
 
 The jobs that finish within about five minutes are listed in
 ``dv/formal/ci_proofs.txt`` and run in CI. The others run only in
-``make formal``. Of the jobs for the block properties, ``write_steer_takes``
+``make formal-all``. Of the jobs for the block properties, ``write_steer_takes``
 is in that list and ``top_block`` is not.
 
 .. list-table::
