@@ -1,12 +1,13 @@
 # Synthesis of the block to ASAP7 at the slow corner
 #
-# gatesyn tools/synth.tcl BUILD OUTDIR THREADS FILELIST SDC TOP MACROS...
-# BUILD is full or reduced. MACROS are the ASAP7 macro cells that the RAM
-# wrappers may instantiate. FLOW_HOME must point at the layout flow, whose
-# ASAP7 platform holds the libraries.
+# gatesyn tools/synth.tcl BUILD OUTDIR THREADS FILELIST SDC TOP UNITS MACROS...
+# BUILD is full or reduced. UNITS is one word, empty or a list of modules that
+# stay apart for the equivalence check. MACROS are the ASAP7 macro cells that
+# the RAM wrappers may instantiate. FLOW_HOME must point at the layout flow,
+# whose ASAP7 platform holds the libraries.
 
-lassign $argv build out_dir threads file_list sdc_file top
-set macros [lrange $argv 6 end]
+lassign $argv build out_dir threads file_list sdc_file top units
+set macros [lrange $argv 7 end]
 
 if {![info exists ::env(FLOW_HOME)]} {
     puts stderr "synth.tcl: FLOW_HOME is not set"
@@ -54,6 +55,9 @@ if {$build eq "reduced"} {
     lappend defines EVB_BUILD_REDUCED
 }
 puts "synth.tcl: $top, $build build, [llength $files] sources, macros: $macros"
+if {[llength $units] > 0} {
+    puts "synth.tcl: units kept apart: $units"
+}
 
 # Read the slow-corner cells, then the macros
 set cell_libs {}
@@ -78,6 +82,13 @@ foreach dir $incdirs {
 foreach name $defines {
     lappend read_options -define $name
 }
+
+# Keep each unit as a module of its own, built in place with the timing of the
+# whole design, so that the equivalence check can take the design unit by unit
+if {[llength $units] > 0} {
+    set_keep_hierarchy -in_place $units
+    lappend read_options -modules_apart
+}
 read_rtl {*}$read_options $files
 set_thread_count $threads
 set_reset_inputs rst_ni
@@ -94,5 +105,11 @@ report_memories > $out_dir/memories.rpt
 report_wns > $out_dir/timing.rpt
 report_tns >> $out_dir/timing.rpt
 report_checks -path_count 20 >> $out_dir/timing.rpt
-write_netlist $out_dir/$top.v
-puts "synth.tcl: netlist $out_dir/$top.v"
+if {[llength $units] > 0} {
+    write_netlist $out_dir/$top.units.v
+    write_netlist -flat -paths $out_dir/$top.v
+    puts "synth.tcl: netlist $out_dir/$top.v, units kept in $out_dir/$top.units.v"
+} else {
+    write_netlist $out_dir/$top.v
+    puts "synth.tcl: netlist $out_dir/$top.v"
+}

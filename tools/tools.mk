@@ -17,7 +17,7 @@ ELAB_CMD = gatesyn lint $(ELAB_FLAGS) $(ELAB_MACRO_FLAGS) -f $(RTL_LIST)
 
 # Synthesis
 # Arguments: build (full or reduced), output folder, threads, file list,
-# constraints, top module and macro names.
+# constraints, top module, the units kept apart as one word, and macro names.
 SYNTH_CMD = gatesyn tools/synth.tcl
 
 # Summary lines of a synthesis log: cells, area and slack by the layout estimate
@@ -27,9 +27,10 @@ SYNTH_SUMMARY = grep -E "FLOW-04[0-2]" $(1) | cut -c1-200
 ROUTER_EXE := $(shell command -v laypnr 2>/dev/null)
 
 # Equivalence checker
-# Arguments: working folder, netlist, synthesis stages, file list, top, build,
-# threads and macro names.
-EQCHECK_CMD := tools/eqcheck.sh
+# Arguments: working folder, synthesis folder, routed netlist, file list, top,
+# build, threads and macro names. EQUIV_WALL_S sets the budget of each
+# partition in seconds.
+EQUIV_CMD := tools/eqcheck.sh
 
 # Gate-level simulation
 # Arguments: working folder, netlist, testbench top, seed, file list and the
