@@ -55,7 +55,7 @@ help:
 	@echo "make model      Murphi protocol models"
 	@echo "make synth      full-size synthesis with area and timing reports"
 	@echo "make pnr        reduced build through synthesis, layout and its checks"
-	@echo "make eqcheck    equivalence of the routed reduced netlist with the RTL"
+	@echo "make equiv      equivalence of the routed reduced netlist with the RTL, unit by unit"
 	@echo "make gatesim    smoke test and reset check on the synthesized reduced netlist"
 	@echo "make versions   versions of the tools in use"
 
@@ -90,14 +90,18 @@ synth:
 	@echo "synth: $(TOP), full build, slow corner"
 	@rm -f $(BUILD)/synth/*.rpt
 	$(SYNTH_CMD) full $(BUILD)/synth $(NPROC) $(RTL_LIST) syn/constraints.sdc \
-	    $(TOP) $(MACRO_MODULES) 2>&1 | tee $(BUILD)/synth/synth.log
+	    $(TOP) "" $(MACRO_MODULES) 2>&1 | tee $(BUILD)/synth/synth.log
 	@echo "synth: reports in $(BUILD)/synth"
 	@$(call SYNTH_SUMMARY,$(BUILD)/synth/synth.log)
 
 # Layout of the reduced build
-# The flow takes the netlist of pnr-synth and redoes every layout stage.
+# Synthesis keeps the units and the reset synchronizers as modules of their
+# own, so that equivalence is proved unit by unit. The flow takes the flat
+# netlist of pnr-synth and redoes every layout stage.
 # PNR_RESUME=1 keeps the stages that have finished, so a layout that stopped
 # continues where it stopped.
+PNR_UNITS := evb_reset_sync evb_ingress evb_cell_alloc evb_buffer evb_frag_store \
+             evb_event_table evb_timeout evb_admit evb_busy evb_sched evb_egress evb_csr
 PNR_DIR := $(CURDIR)/$(BUILD)/pnr
 PNR_NETLIST := $(PNR_DIR)/synth/$(TOP).v
 PNR_STAGES := $(PNR_DIR)/synth/stages
@@ -108,14 +112,15 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            OPENROAD_EXE=$(ROUTER_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
            NUM_CORES=$(NPROC)
 PNR_KEEP := -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
-EQCHECK_NETLIST ?= $(PNR_RESULTS)/6_final.v
+PNR_UNITS_NETLIST := $(PNR_DIR)/synth/$(TOP).units.v
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-.PHONY: pnr-synth pnr-layout pnr-check eqcheck gatesim
+.PHONY: pnr-synth pnr-layout pnr-check equiv gatesim
 
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth pnr-layout
 	@failed=""; \
-	for step in pnr-check eqcheck gatesim; do \
+	for step in pnr-check equiv gatesim; do \
 	    echo "pnr: $$step"; \
 	    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
 	done; \
@@ -128,7 +133,7 @@ pnr-synth:
 	@rm -rf $(PNR_STAGES)
 	@echo "pnr: synthesis of the reduced build"
 	$(SYNTH_CMD) reduced $(PNR_DIR)/synth $(NPROC) $(RTL_LIST) syn/constraints.sdc \
-	    $(TOP) $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/synth/synth.log
+	    $(TOP) "$(PNR_UNITS)" $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/synth/synth.log
 	@$(call SYNTH_SUMMARY,$(PNR_DIR)/synth/synth.log)
 
 pnr-layout:
@@ -142,10 +147,11 @@ pnr-check:
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/final_checks.tcl RUN_LOG_NAME_STEM=final_checks run
 	@echo "pnr: report in $(PNR_REPORTS)/final_checks.rpt"
 
-eqcheck:
-	@test -f $(EQCHECK_NETLIST) || { echo "eqcheck: no netlist at $(EQCHECK_NETLIST)"; exit 1; }
-	$(EQCHECK_CMD) $(PNR_DIR)/eqcheck $(EQCHECK_NETLIST) $(PNR_STAGES) $(RTL_LIST) $(TOP) \
-	    reduced $(NPROC) $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/eqcheck.log
+equiv:
+	@test -f $(EQUIV_NETLIST) || { echo "equiv: no routed netlist at $(EQUIV_NETLIST)"; exit 1; }
+	@test -f $(PNR_UNITS_NETLIST) || { echo "equiv: no netlist, run make pnr-synth"; exit 1; }
+	$(EQUIV_CMD) $(PNR_DIR)/equiv $(PNR_DIR)/synth $(EQUIV_NETLIST) $(RTL_LIST) $(TOP) \
+	    reduced $(NPROC) $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/equiv.log
 
 gatesim:
 	@test -f $(PNR_NETLIST) || { echo "gatesim: no netlist, run make pnr-synth"; exit 1; }
