@@ -7,6 +7,7 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set path_count 20
 set report $::env(REPORTS_DIR)/final_checks.rpt
+file delete -force $::env(REPORTS_DIR)/final_paths.rpt
 set out [open $report w]
 set failures {}
 
@@ -101,6 +102,16 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# Write the worst paths in full, for the cases that go back to the designers
+set paths_report $::env(REPORTS_DIR)/final_paths.rpt
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    report_checks -path_delay $min_max -corner $corner -group_path_count 10 \
+      -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $paths_report
+  }
+}
+note $out "worst paths in full: $paths_report"
 
 # Pass only with every check met
 if {[llength $failures] == 0} {
