@@ -27,8 +27,8 @@ SYNTH_SUMMARY = grep -E "FLOW-04[0-2]" $(1) | cut -c1-200
 ROUTER_EXE := $(shell command -v laypnr 2>/dev/null)
 
 # Equivalence checker
-# Arguments: working folder, synthesis folder, routed netlist, file list, top,
-# build, threads and macro names. EQUIV_WALL_S sets the budget of each
+# Arguments: scope (rtl or layout), working folder, synthesis folder, routed
+# netlist, file list, top, build, threads and macro names. EQUIV_WALL_S sets the budget of each
 # partition in seconds.
 EQUIV_CMD := tools/eqcheck.sh
 
