@@ -56,6 +56,7 @@ help:
 	@echo "make synth      full-size synthesis with area and timing reports"
 	@echo "make pnr        reduced build through synthesis, layout and its checks"
 	@echo "make equiv      equivalence of the routed reduced netlist with the RTL, unit by unit"
+	@echo "                (equiv-rtl: RTL against synthesis; equiv-layout: synthesis against layout)"
 	@echo "make gatesim    smoke test and reset check on the synthesized reduced netlist"
 	@echo "make versions   versions of the tools in use"
 
@@ -115,7 +116,7 @@ PNR_KEEP := -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 PNR_UNITS_NETLIST := $(PNR_DIR)/synth/$(TOP).units.v
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
-.PHONY: pnr-synth pnr-layout pnr-check equiv gatesim
+.PHONY: pnr-synth pnr-layout pnr-check equiv equiv-rtl equiv-layout gatesim
 
 pnr:
 	@$(MAKE) --no-print-directory pnr-synth pnr-layout
@@ -147,11 +148,25 @@ pnr-check:
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/final_checks.tcl RUN_LOG_NAME_STEM=final_checks run
 	@echo "pnr: report in $(PNR_REPORTS)/final_checks.rpt"
 
+# The RTL is proved against the synthesized netlist unit by unit, which needs
+# no layout, and the synthesized netlist against the routed one.
 equiv:
-	@test -f $(EQUIV_NETLIST) || { echo "equiv: no routed netlist at $(EQUIV_NETLIST)"; exit 1; }
+	@failed=""; \
+	for step in equiv-rtl equiv-layout; do \
+	    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	if [[ -n $$failed ]]; then echo "equiv: FAILED:$$failed"; exit 1; fi
+	@echo "equiv: passed"
+
+equiv-rtl:
 	@test -f $(PNR_UNITS_NETLIST) || { echo "equiv: no netlist, run make pnr-synth"; exit 1; }
-	$(EQUIV_CMD) $(PNR_DIR)/equiv $(PNR_DIR)/synth $(EQUIV_NETLIST) $(RTL_LIST) $(TOP) \
-	    reduced $(NPROC) $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/equiv.log
+	$(EQUIV_CMD) rtl $(PNR_DIR)/equiv/rtl $(PNR_DIR)/synth - $(RTL_LIST) $(TOP) \
+	    reduced $(NPROC) $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/equiv_rtl.log
+
+equiv-layout:
+	@test -f $(EQUIV_NETLIST) || { echo "equiv: no routed netlist at $(EQUIV_NETLIST)"; exit 1; }
+	$(EQUIV_CMD) layout $(PNR_DIR)/equiv/layout $(PNR_DIR)/synth $(EQUIV_NETLIST) $(RTL_LIST) \
+	    $(TOP) reduced $(NPROC) $(MACRO_MODULES) 2>&1 | tee $(PNR_DIR)/equiv_layout.log
 
 gatesim:
 	@test -f $(PNR_NETLIST) || { echo "gatesim: no netlist, run make pnr-synth"; exit 1; }
