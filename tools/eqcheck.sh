@@ -128,7 +128,7 @@ run_job() {
         2) verdict=undecided ;;
         *) verdict="refused (exit $status)" ;;
     esac
-    printf "%-28s %-10s %5d s\n" "$name" "$verdict" $(($(date +%s) - start)) | tee -a "$summary"
+    printf "%-36s %-10s %5d s\n" "$name" "$verdict" $(($(date +%s) - start)) | tee -a "$summary"
     if [[ $status -ne 0 ]]; then
         grep -m1 "Verdict" "$workdir/$name.out" | sed 's/^.*Verdict/  verdict/' | cut -c1-300
         failed+=("$name")
