@@ -96,8 +96,9 @@ set_design_rules -same_polarity
 read_sdc $sdc_file
 
 # Synthesize, keeping the inner stages as hints for the equivalence checker.
-# The build that is checked leaves out the rewrites that are hardest to
-# prove, because the egress units gave no answer otherwise.
+# The build that is checked unit by unit leaves out the rewrites that are
+# hardest to prove without hints, because the checker takes no hints for a
+# single unit from the stages of the whole design.
 if {[llength $units] > 0} {
     synthesize -provable -stages $out_dir/stages
 } else {
