@@ -129,9 +129,9 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Reduced build after routing, slow corner setup | no negative slack | -332.9 ps (1,576 endpoints), measured on an earlier RTL revision | `make pnr` |
 | Reduced build after routing, hold at both corners, fast corner setup, same revision | no negative slack | +53.2 ps, +5.5 ps, +558.3 ps | `make pnr` |
 | Reduced build, unrouted nets and router DRC violations, same revision | 0 | 0 and 0 | `make pnr` |
-| Reduced build, synthesis with the units kept apart, layout estimate, RTL before the out-of-order opens | no negative slack | +16 ps; 427,636 cells (98,175 registers), area 89,419 | `make pnr-synth` |
-| Reduced netlist of the same revision, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 221 cycles after reset) | `make gatesim` |
-| Reduced netlist of the same revision against the RTL, per partition | every partition proved equal | 20 of 24 proved equal (top level, six reset synchronizers, every unit but the four egress instances), longest 576 s (`u_event_table`); the egress instances left out | `make equiv-rtl` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +4 ps; 476,147 cells (108,717 registers), area 96,220 | `make pnr-synth` |
+| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 212 cycles after reset) | `make gatesim` |
+| Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal in 430 s, the longest 75 s (`u_frag_store`) | `make equiv-rtl` |
 
 ## Known issues
 
@@ -148,7 +148,7 @@ every `make test` and `make mutants` but do not fail them.
 | `tb/id_order_lost` | An ID-ordered class in data-driven mode drops the other ports' fragments of event 10 as late once a lost fragment has let port 0 open event 11, as the interface specification states. The second review asks for event 10 to open, time out and be sent first, which needs the scheduler to order the queue by ID rather than by opening. |
 | Full-build timing | `make synth` misses 600 MHz by 23 ps by the layout estimate, on the path from the ID lane's decide stage to the per-handle seen mask. The per-endpoint timing report, with an ideal clock and unbuffered nets, is worse (-910 ps, from the write steering to the enable of a data bank macro). |
 | Reduced-build layout | The routed figures above are of an earlier RTL revision, before the scheduler queues were retimed. A later layout, with the units kept apart, was stopped during global routing: on the shared machine it took 100 minutes to get through the clock tree. Its hold repair after the clock tree stopped at the buffer limit with 121 endpoints short by up to 91 ps (`u_csr.reject_q`), on paths from the APB inputs. The input delays are counted from the ideal clock edge, while the registers see a clock tree of about 560 ps, so the minimum input delay does not model a launching register on a tree of its own. |
-| Equivalence | `make equiv` fails. An egress partition ended with no answer (exit 2) within 900 s and again within 1,800 s, with synthesis set to leave out the rewrites that are hardest to prove, so the egress instances were left out of the last run. On that revision the egress was the only unit whose reference held unknown values, from reads past the end of the six-entry FIFOs of its chain walker. `make equiv-layout` has not run on a routed netlist, because no layout of the current flow finished routing. |
+| Equivalence | `make equiv-layout` has not run on a routed netlist, because no layout of the current flow finished routing, so `make equiv` is not complete. The same check of a netlist taken after floorplanning passed. |
 | Top-level tests under Verilator | The top-level tests run under Verilator on the reduced build in `make coverage`. On the shared machine (load average 20 to 90, 3 build jobs) the reduced model was generated in 197 s, and every generated file but the testbench's main process compiled within 5 minutes. That one file, a function of about 315,000 lines, had not finished at `-O1` after 36 minutes of processor time, and is now compiled at `-O0`. No complete Verilator run of the top-level tests on the final RTL was obtained there. The full build took 24.5 minutes (4.4 minutes of processor time) to generate and was stopped while compiling. |
 | Top-level coverage | `make coverage` now includes the reduced top-level build, but no run of it finished on the shared machine, so `evb_top` and the RTL cover points have no figure yet. The last figures, above, are from the unit tests on an earlier RTL revision. |
 | Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. These run only with `make formal-all`. No property is proved on `evb_top`. See the formal proofs document. |
