@@ -129,9 +129,9 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Reduced build after routing, slow corner setup | no negative slack | -332.9 ps (1,576 endpoints), measured on an earlier RTL revision | `make pnr` |
 | Reduced build after routing, hold at both corners, fast corner setup, same revision | no negative slack | +53.2 ps, +5.5 ps, +558.3 ps | `make pnr` |
 | Reduced build, unrouted nets and router DRC violations, same revision | 0 | 0 and 0 | `make pnr` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +4 ps; 476,147 cells (108,717 registers), area 96,220 | `make pnr-synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | -8 ps, from the egress done record to the scheduler deficit; 480,327 cells (113,633 registers), area 97,284 | `make pnr-synth` |
 | Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 212 cycles after reset) | `make gatesim` |
-| Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal in 430 s, the longest 75 s (`u_frag_store`) | `make equiv-rtl` |
+| Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal in 412 s, the longest 76 s (`u_event_table`) | `make equiv-rtl` |
 
 ## Known issues
 
