@@ -767,7 +767,7 @@ Live registers
      - Cells that a new fragment can be given, including those the
        allocator holds ready for the writer. An event output frees each
        cell once it has read it, so while a destination is stalled its
-       output can hold the data of up to six cells of its current event
+       output can hold the data of up to eight cells of its current event
        that already count as free.
    * - 0x01C
      - ``FREE_HANDLES``

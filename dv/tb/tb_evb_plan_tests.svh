@@ -30,7 +30,7 @@ localparam int unsigned ClassStatRejected = 'h1C;
 localparam int unsigned PortStatDropped = 'h04;
 
 // Cells an event output may have read, and so freed, while it is stalled
-localparam int unsigned OutputReadAhead = 6;
+localparam int unsigned OutputReadAhead = 8;
 
 // Events seen at the outputs, taken from their header beats
 int plan_sent[bit [31:0]];
