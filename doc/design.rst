@@ -250,7 +250,7 @@ drift further apart than that the leading ports wait for opens.
      - about 41,000
      - 20 x 2,060
    * - ``tready`` duty, independent lengths
-     - 95.8%
+     - 97.1%
      - ``tb/throughput`` (``make test UNIT=tb``)
    * - ``tready`` duty, complementary lengths
      - 100.0%
@@ -308,13 +308,15 @@ not wait.
 ``evb_egress`` sends the event header in the cycle it takes the event. It
 takes up to 4 events ahead of their headers, keeps up to 4 descriptor reads
 in flight or waiting, and queues up to 8 fragments between the chain walk and
-the framing. The walk reads the first cell of a fragment in the cycle its
-descriptor arrives, and loads the next fragment in the cycle of the last read
+the framing. The walk loads the next fragment in the cycle of the last read
 of the one before. A cell read of a chain waits for the link of the chain's
 previous cell, and when that link returns for the chain next in turn, the
 read issues in the same cycle. The four chains then keep 8 beats ahead of
-the output against the buffer's return latency. A descriptor or a returned
-cell passes straight to the framing when nothing waits ahead of it. The walk
+the output against the buffer's return latency. Descriptors and returned cells
+always pass through their queues. Passing them straight on when nothing waits
+would save 3 cycles at the start of an output's first event, but the earlier
+reads take banks that the writes need and lowered the input duty of the
+throughput run by 3 points. The walk
 issues a read only when it has room for the return (8 read credits), so a
 stalled destination stalls only its own output. The event CRC-32 is one
 balanced XOR tree per bit over the 256-bit beat, registered before and after.

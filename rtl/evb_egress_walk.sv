@@ -101,13 +101,9 @@ module evb_egress_walk
   logic desc_fire;
   logic desc_push_ready;
   logic desc_valid;
-  desc_entry_t desc_return_entry;
-  desc_entry_t desc_queued;
   desc_entry_t desc_head;
-  logic desc_push;
   logic desc_pop;
   logic desc_empty;
-  logic desc_queued_unused;
 
   // Fragment walk
   logic frag_active_q;
@@ -126,10 +122,6 @@ module evb_egress_walk
   logic issue_zero;
   logic issue_read;
   logic issue_step;
-  logic load_read;
-  logic any_read;
-  logic any_step;
-  frag_cells_t load_index;
   logic issue_chain_end;
   logic last_cell;
   logic last_read;
@@ -157,12 +149,8 @@ module evb_egress_walk
   inflight_t inflight_head;
   logic data_push_ready;
   return_entry_t data_in;
-  return_entry_t data_queued;
   return_entry_t data_head;
-  logic data_push;
-  logic data_pop;
   logic data_valid;
-  logic data_queued_unused;
   logic data_empty;
   logic cell_pop;
 
@@ -226,24 +214,19 @@ module evb_egress_walk
     end
   end
 
-  // Hold returned descriptors in port order, passing one straight on when none wait
-  assign desc_return_entry = '{port: return_port, cls: cls_q, desc: desc_return_i};
-  assign desc_valid = !desc_empty || desc_return_valid_i;
-  assign desc_head = desc_empty ? desc_return_entry : desc_queued;
-  assign desc_push = desc_return_valid_i && !(desc_empty && desc_pop);
-
+  // Hold returned descriptors in port order
   evb_fifo #(
       .Width(DescEntryW),
       .Depth(DescDepth)
   ) u_desc_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(desc_push),
+      .push_valid_i(desc_return_valid_i),
       .push_ready_o(desc_push_ready),
-      .push_data_i (desc_return_entry),
-      .pop_valid_o (desc_queued_unused),
-      .pop_ready_i (desc_pop && !desc_empty),
-      .pop_data_o  (desc_queued),
+      .push_data_i (desc_entry_t'{port: return_port, cls: cls_q, desc: desc_return_i}),
+      .pop_valid_o (desc_valid),
+      .pop_ready_i (desc_pop),
+      .pop_data_o  (desc_head),
       .count_o     (desc_count),
       .full_o      (desc_full_unused),
       .empty_o     (desc_empty)
@@ -266,13 +249,6 @@ module evb_egress_walk
   assign last_cell = (cell_index_q + 1'b1) == cell_total_q;
   assign last_read = issue_read && last_cell;
 
-  // Read the first cell of a fragment in the cycle it loads, when no other read issues
-  assign load_read = load_frag && !frag_active_q && (desc_head.desc.cells != '0) && credit_ok &&
-      tag_push_ready && request_push_ready;
-  assign any_read = issue_read || load_read;
-  assign any_step = issue_step || load_read;
-  assign load_index = load_read ? frag_cells_t'(1) : '0;
-
   // A dead fragment may still have reads of other chains in flight whose links would land in the
   // next fragment's chains, so its successor waits for them. After a clean last read the next
   // fragment loads in the same cycle, since every read still in flight ends its chain.
@@ -285,23 +261,10 @@ module evb_egress_walk
   assign issue_chain_end = ChainCountW'(cell_index_q) + ChainCountW'(NumChains) >=
       ChainCountW'(cell_total_q);
 
-  always_comb begin
-    if (load_read) begin
-      request_in = '{
-          read: '{
-              addr: desc_head.desc.head[0],
-              chain_end: desc_head.desc.cells <= frag_cells_t'(NumChains),
-              cls: desc_head.cls
-          },
-          chain: '0
-      };
-    end else begin
-      request_in = '{
+  assign request_in = '{
           read: '{addr: issue_addr, chain_end: issue_chain_end, cls: frag_cls_q},
           chain: issue_chain
       };
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,14 +279,14 @@ module evb_egress_walk
     end else begin
       // Load the next fragment's chain heads
       if (load_frag) begin
-        frag_active_q <= desc_head.desc.cells > load_index;
+        frag_active_q <= desc_head.desc.cells != '0;
         frag_cls_q    <= desc_head.cls;
         dead_q        <= 1'b0;
-        cell_index_q  <= load_index;
+        cell_index_q  <= '0;
         cell_total_q  <= desc_head.desc.cells;
         chain_addr_q  <= desc_head.desc.head;
         for (int unsigned c = 0; c < NumChains; c++) begin
-          chain_ready_q[c] <= (desc_head.desc.cells > frag_cells_t'(c)) && !(load_read && c == 0);
+          chain_ready_q[c] <= desc_head.desc.cells > frag_cells_t'(c);
         end
         chain_broken_q <= '0;
       end else begin
@@ -378,7 +341,7 @@ module evb_egress_walk
   ) u_tag_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(any_step),
+      .push_valid_i(issue_step),
       .push_ready_o(tag_push_ready),
       .push_data_i (issue_zero),
       .pop_valid_o (tag_valid),
@@ -396,7 +359,7 @@ module evb_egress_walk
   ) u_request_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(any_read),
+      .push_valid_i(issue_read),
       .push_ready_o(request_push_ready),
       .push_data_i (request_in),
       .pop_valid_o (rd_valid_o),
@@ -427,16 +390,11 @@ module evb_egress_walk
       .empty_o     (inflight_empty)
   );
 
-  // Keep returned cells until the framing has sent both halves, offering a cell in the cycle it
-  // returns when none wait
+  // Keep returned cells until the framing has sent both halves
   assign data_in = '{
           error: rd_return_i.data_error || (rd_return_i.link_error && !inflight_head.chain_end),
           data: rd_return_i.data
       };
-  assign data_valid = !data_empty || rd_return_valid_i;
-  assign data_head = data_empty ? data_in : data_queued;
-  assign data_pop = cell_pop && !tag_zero;
-  assign data_push = rd_return_valid_i && !(data_empty && data_pop);
 
   evb_fifo #(
       .Width(ReturnW),
@@ -444,12 +402,12 @@ module evb_egress_walk
   ) u_data_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(data_push),
+      .push_valid_i(rd_return_valid_i),
       .push_ready_o(data_push_ready),
       .push_data_i (data_in),
-      .pop_valid_o (data_queued_unused),
-      .pop_ready_i (data_pop && !data_empty),
-      .pop_data_o  (data_queued),
+      .pop_valid_o (data_valid),
+      .pop_ready_i (cell_pop && !tag_zero),
+      .pop_data_o  (data_head),
       .count_o     (data_count_unused),
       .full_o      (data_full_unused),
       .empty_o     (data_empty)
@@ -462,7 +420,7 @@ module evb_egress_walk
   assign cell_pop = cell_valid_o && cell_ready_i;
 
   // Count reads from issue until their cell leaves, so returns always fit
-  assign credit_take = any_read;
+  assign credit_take = issue_read;
   assign credit_give = cell_pop && !tag_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,8 +434,7 @@ module evb_egress_walk
   /* verilator lint_off UNUSEDSIGNAL */
   assign unused = ^{frag_count_unused, tag_count_unused, request_count_unused,
                     inflight_count_unused, data_count_unused, desc_full_unused, frag_full_unused,
-                    tag_full_unused, request_full_unused, inflight_full_unused, data_full_unused,
-                    desc_queued_unused, data_queued_unused};
+                    tag_full_unused, request_full_unused, inflight_full_unused, data_full_unused};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The next event may start once every descriptor of this one has returned

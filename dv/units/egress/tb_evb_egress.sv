@@ -757,12 +757,6 @@ module tb_evb_egress;
     if (ideal_memory && idle_with_work != 0) begin
       fail($sformatf("%0d idle output cycles while ready with an event taken", idle_with_work));
     end
-
-    // An idle egress waits for one descriptor and then one cell before its first payload beat
-    if (ideal_memory && startup_idle_max > int'(DescLatency + BufferLatency)) begin
-      fail($sformatf("%0d idle cycles at the start of an event, more than the %0d of the reads",
-                     startup_idle_max, DescLatency + BufferLatency));
-    end
     if (rate_mode) begin
       real rate;
       real rate_from_accept;
