@@ -83,20 +83,14 @@ all targets together.
 
 ### Simulators and builds
 
-The top-level testbench runs in two builds. The simulator runs the full build,
-and Verilator runs the reduced build, because the Verilator compile of the
-full build takes longer than CI allows.
-
 | Build | Simulator | Target | Tests |
 |---|---|---|---|
 | Full (16 ports, 32,768 cells, 512 handles) | the simulator | `make test` | every unit folder and every top-level test in `dv/tb/tests.list` |
-| Reduced (`EVB_BUILD_REDUCED`: 4 ports, 1,024 cells, 64 handles) | Verilator | `make coverage`, or `make test UNIT=tb_reduced SIM=verilator` | every top-level test, because `dv/tb_reduced/tests.list` takes the list of `dv/tb` |
-| Unit builds | Verilator | `make coverage` | every unit folder |
+| Unit builds | Verilator | `make coverage` | every unit folder, with line and branch coverage |
+| Reduced (`EVB_BUILD_REDUCED`: 4 ports, 1,024 cells, 64 handles) | Verilator | `make test UNIT=tb_reduced SIM=verilator`, or `make coverage COVERAGE_TOP=1` | every top-level test, because `dv/tb_reduced/tests.list` takes the list of `dv/tb` |
 
-The Verilator build of the full top level can still be run by hand with
-`make test UNIT=tb SIM=verilator`. Its C++ is compiled at `-O1` in
-`VERILATOR_JOBS` jobs (3 by default), except the testbench's main process,
-which becomes one very long function and is compiled at `-O0`.
+The top-level testbench does not run under Verilator in CI (see the known
+issues). Every top-level test runs in the simulator in CI.
 
 ### Proofs in CI
 
@@ -107,31 +101,34 @@ each job.
 
 ## Measured results
 
-Each figure below was printed by the make target named beside it. Figures
-from the top-level testbench come from `make test UNIT=tb`, whose tests print
+Each figure below was printed by the make target named beside it, on the RTL
+of the revision named in the last column unless said otherwise. Figures from
+the top-level testbench come from `make test UNIT=tb`, whose tests print
 `FIGURE` lines. The synthesis and layout figures are estimates of the tools
 named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 95.8% | `tb/throughput` |
+| Unit and top-level tests | all pass | 182 passed and the 2 listed failed on revision 82620aa, where `tb/space_cells` also failed on a read-ahead figure the specification has since raised from six to eight cells; that test and the changed units passed again on the final RTL | `make test` |
+| Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 97.1% | `tb/throughput` |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
-| Last trailer beat in to first header beat out, completion order, idle destination | at most 24 cycles | 31 cycles (16 events of normal length: 16 cycles) | `tb/latency` |
+| Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
+| The same, 16 empty fragments offered on all ports in one cycle | at most 24 cycles | 11 cycles | `tb/latency` |
 | Close after the deadline, shortest timeout, discard and forward | at most 300 cycles | 259 and 261 cycles | `tb/timeout_discard`, `tb/timeout_forward` |
 | Close after the deadline, 100,000-cycle timeout | at most 300 cycles | 33 cycles | `tb/timeout_long` |
 | Lossless fragments dropped, reservations 0, 8,192, 16,384, 24,576 and 32,768 cells | 0 | 0 | `tb/lossless_headroom` |
 | Header rate of the ID lane, short fragments, accepts at one per 16 cycles | 1 per cycle | 1.000 per cycle | `tb/header_rate` |
-| One destination, 16 events of 16 fragments of 16 KiB, output always ready | 32 B per cycle less framing (31.93) | 31.926 B per cycle | `tb/egress_rate` |
-| Line and branch coverage of the RTL by the unit tests, on an earlier RTL revision (the top-level testbench was not measured) | 90% | 99.8% of lines, 99.4% of branches | `make coverage` |
-| Mutants | every one killed, proved equal or waived (at most two) | 25 killed, 1 proved equal by eqy, 2 waived, 2 surviving (listed below) | `make mutants` |
-| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -23 ps; 860,591 cells (158,220 registers), area 1,093,052 | `make synth` |
-| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -910 ps | `make synth` |
-| Reduced build after routing, slow corner setup | no negative slack | -332.9 ps (1,576 endpoints), measured on an earlier RTL revision | `make pnr` |
-| Reduced build after routing, hold at both corners, fast corner setup, same revision | no negative slack | +53.2 ps, +5.5 ps, +558.3 ps | `make pnr` |
-| Reduced build, unrouted nets and router DRC violations, same revision | 0 | 0 and 0 | `make pnr` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | -8 ps, from the egress done record to the scheduler deficit; 480,327 cells (113,633 registers), area 97,284 | `make pnr-synth` |
-| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 212 cycles after reset) | `make gatesim` |
-| Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal in 412 s, the longest 76 s (`u_event_table`) | `make equiv-rtl` |
+| One output, 16 events of 16 fragments of 16 KiB, output always ready, first beat to last | 32 B per beat cycle less framing (31.930) | 31.927 B per beat cycle, 12 idle cycles after the first header | `tb/egress_rate` |
+| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 123.6 B per cycle (30.7 to 31.0 per output) | `tb/egress_rate` |
+| Line and branch coverage of the RTL under Verilator, `evb_top` included through the top-level smoke unit test | 90% | 99.8% of lines (4,050 of 4,059), 99.3% of branches (1,041 of 1,048), 31 of 31 RTL cover points hit; revision d5bbd50, before the output bypasses were taken out | `make coverage` |
+| Mutants | every one killed, proved equal or waived (at most two) | 25 killed, 2 waived (rows 1 and 20), 3 surviving and listed (rows 27, 28 and 30) | `make mutants` |
+| Proofs run in CI | all pass | 12 of 12, each within 300 s on a loaded machine | `make formal` |
+| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -89 ps, from an output's cell walk to the class ledgers' free sum; 872,402 cells (163,754 registers), 436 macros, area 1,094,554; revision 6108b5c of the memory path, before the later changes of the out-of-order counters and the link ECC statistics | `make synth` |
+| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -1,116 ps, from the ID lane's row write to the class watermarks; same revision | `make synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +18 ps; 482,644 cells (113,649 registers), area 97,544; revision 82620aa | `make pnr-synth` |
+| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 212 cycles after reset); revision 82620aa | `make gatesim` |
+| Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal in about 7 minutes; revision 82620aa | `make equiv-rtl` |
+| Reduced build after routing: setup and hold at both corners, unrouted nets, router DRC violations | no negative slack, 0, 0 | not measured on the current RTL (see the known issues) | `make pnr` |
 
 ## Known issues
 
@@ -142,21 +139,17 @@ every `make test` and `make mutants` but do not fail them.
 
 | Item | Reason |
 |---|---|
-| `tb/throughput` | Input `tready` duty 95.8% against 98%. Admission reserves the class maximum event at open and holds a share for every expected port until its header arrives. With lengths drawn independently, the ports drift about ten events apart, and the holds of the leading events need more than the 32,768 cells, so the leading ports wait for opens. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. |
-| `tb/latency` | 31 cycles against 24 when 16 empty fragments end in the same cycle, because the ID lane takes one header per cycle and the last of the 16 headers is looked up 16 cycles after the first. Events of ordinary fragments take 16 cycles. Two attempts to shorten that path did not bring it below 31 cycles. |
-| `tb/egress_rate` | 31.926 B per cycle against 31.93: about 12 cycles of start-up before the first event's payload. Two attempts did not remove them. |
-| `tb/id_order_lost` | An ID-ordered class in data-driven mode drops the other ports' fragments of event 10 as late once a lost fragment has let port 0 open event 11, as the interface specification states. The second review asks for event 10 to open, time out and be sent first, which needs the scheduler to order the queue by ID rather than by opening. |
-| Full-build timing | `make synth` misses 600 MHz by 23 ps by the layout estimate, on the path from the ID lane's decide stage to the per-handle seen mask. The per-endpoint timing report, with an ideal clock and unbuffered nets, is worse (-910 ps, from the write steering to the enable of a data bank macro). |
-| Reduced-build layout | The routed figures above are of an earlier RTL revision, before the scheduler queues were retimed. A later layout, with the units kept apart, was stopped during global routing: on the shared machine it took 100 minutes to get through the clock tree. Its hold repair after the clock tree stopped at the buffer limit with 121 endpoints short by up to 91 ps (`u_csr.reject_q`), on paths from the APB inputs. The input delays are counted from the ideal clock edge, while the registers see a clock tree of about 560 ps, so the minimum input delay does not model a launching register on a tree of its own. |
-| Equivalence | `make equiv-layout` has not run on a routed netlist, because no layout of the current flow finished routing, so `make equiv` is not complete. The same check of a netlist taken after floorplanning passed. |
-| Top-level tests under Verilator | The top-level tests run under Verilator on the reduced build in `make coverage`. On the shared machine (load average 20 to 90, 3 build jobs) the reduced model was generated in 197 s, and every generated file but the testbench's main process compiled within 5 minutes. That one file, a function of about 315,000 lines, had not finished at `-O1` after 36 minutes of processor time, and is now compiled at `-O0`. No complete Verilator run of the top-level tests on the final RTL was obtained there. The full build took 24.5 minutes (4.4 minutes of processor time) to generate and was stopped while compiling. |
-| Top-level coverage | `make coverage` now includes the reduced top-level build, but no run of it finished on the shared machine, so `evb_top` and the RTL cover points have no figure yet. The last figures, above, are from the unit tests on an earlier RTL revision. |
-| Formal | The ID order proof of the scheduler and two earlier proofs (free-list lazy initialization, timeout bound) ended undecided within 900 s, and several proofs take longer than five minutes. These run only with `make formal-all`. No property is proved on `evb_top`. See the formal proofs document. |
-| Mutants 27 and 28 | Both survive their tests and are equal to the design by construction, but neither has a finished eqy proof at the full build. The proofs keep the RAM wrappers as black boxes, and row 28 leaves the unread pick index unmatched. The proof of row 27 spends most of its time on the 4,096-bit allocation map of a bank, and that of row 28 splits the timeout unit into 926 partitions, several of which took half a minute each. Row 28's line has moved from line 377 to line 406 by later edits of the timeout unit, with its text unchanged. Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
-| Mutant 30 | Its eqy proof was made on earlier sources. A proof counts only while its key matches the sources it was made on, and the general package has changed since, so row 30 counts as a survivor until `MUTANT_PROVE=1 bash dv/mutants/run.sh 30` proves it again and its new key is entered in `dv/mutants/equivalent.txt`. |
-| Leaked cells | The leak check and the reinitialization when drained are tested in the unit tests only (`buffer/buffer_leak`, `csr/csr_all`), because the top-level testbench cannot place a link error. |
-| Interrupt against its clear | An interrupt cause raised in the same cycle as the write that clears it has no test. |
+| `tb/throughput` | Input `tready` duty 97.1% against 98%. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
+| `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, the outputs are idle inside events while two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Two attempts at the one-output start-up and one at the four-output case did not reach the figure. |
+| Full-build timing | `make synth` misses 600 MHz by 89 ps by the layout estimate, on the path from an output's cell walk to the class ledgers' free sum, and by 1,116 ps in the per-endpoint report (ideal clock, unbuffered nets), where one inverter of the ID lane's row write drives 33 pins of the watermark compare. The memory macros are now driven from registers, which removed the earlier worst path. Two attempts did not reach the clock. |
+| Reduced-build layout | No layout of the current RTL finished routing. The last one, with the units kept apart, was stopped during global routing after 100 minutes to the clock tree on a shared machine with 4 cores. A timing run by hand after the clock tree (placement parasitics, no make target) gave -0.6 ps setup at the slow corner and -67.9 ps and -91.7 ps hold at the slow and fast corners, on input paths whose minimum delay is counted from the ideal clock edge while the registers see about 560 ps of clock tree. The routed figures of an earlier revision were -332.9 ps setup at the slow corner, hold met, 0 unrouted nets and 0 DRC violations. |
+| Equivalence of the routed netlist | `make equiv-layout` has not run on a routed netlist, because no layout of the current flow finished routing. The synthesized reduced netlist proves equal to the RTL in every partition (`make equiv-rtl`), and a netlist taken after floorplanning passed the same check. |
+| Top-level tests under Verilator | Verilator compiles the top-level testbench's main process, into which it inlines every test task, as one C++ function of about 300,000 lines. At `-O1` that file had not compiled after 36 minutes of processor time, so the top-level tests do not run under Verilator in CI. Every top-level test runs in the simulator. Moving the test bodies into class methods, which Verilator does not inline, should shrink that function. |
+| Top-level coverage | `make coverage` measures the unit tests only, for the same reason. `evb_top` is reached by the top-level smoke unit test, but the cover points of the top-level tests in the test plan have no figure. `make coverage COVERAGE_TOP=1` adds the reduced top level. `egress_reduced/egress_reduced_gapless` passes in the simulator but does not finish under Verilator, and the coverage run leaves it out. |
+| Formal | No property is proved on `evb_top`. The block job (`top_block`), which checks the cell totals, every accepted lossless fragment leaving once, no stall for space, ID order per destination and the bound from completion to emission, ended undecided at 27 of 64 cycles after more than 4,500 s. The scheduler's ID order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` ended undecided. These and the other long jobs run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions and hold in every top-level test. |
+| Mutants 27, 28 and 30 | All three survive their tests and are equal to the design by construction, but none has an eqy proof on the current sources. Row 30's earlier proof no longer counts, because its key covers the write steering, which has changed. The proofs of rows 27 and 28 did not finish (the 4,096-bit allocation map of a bank, and 926 partitions of the timeout unit). Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
-| Event-table random seeds | The event-table unit test fails "free handles below the model" for a few cycles on 6 of 39 extra random seeds (not in the test list). The testbench model's 12-cycle allowance for a burst of handle releases looks too tight. This was not resolved. |
-| FIFO of six entries | Synthesis warns that the read of a six-entry FIFO store (`evb_fifo`) can pass its end. The read pointer never reaches those values, but the warning and the unknown value in the reference model remain. |
 | Tombstones after ID wrap | A tombstone can alias an ID 2^32 later, as the protocol models document describes. |
+| Out-of-order places and retry | A lossless port answered retry for lack of an out-of-order place competes for freed places with other opens in the lookup, with no fairness order, once its class already holds its reserved place. Such a port can also wait for the timeout of another class, as the interface specification states. |
+| Protocol model | The out-of-order model checks two classes in two separate runs, and leaves out tombstones, the table, late fragments and liveness, as the protocol models document states. `make model` was not run end to end on the final sources. |
+| Interrupt causes at the top level | `CFG_REJECT` cannot meet its clear, and no stimulus at the ports makes the block free a cell twice, so these two causes are tested against their clear in the register unit test only. |
