@@ -72,7 +72,7 @@ make lint test elab coverage formal mutants
 | `make formal` | the SymbiYosys proofs listed in `dv/formal/ci_proofs.txt`, at the formal build (`make formal-all` runs every proof) |
 | `make model` | the Murphi protocol models |
 | `make synth` | full-size synthesis with area and timing reports |
-| `make coverage` | line and branch coverage of the RTL under Verilator, from the unit tests and the reduced top-level build, with the exclusions and unhit cover points of `dv/coverage/exclusions.txt` |
+| `make coverage` | line and branch coverage of the RTL under Verilator from the unit tests (`COVERAGE_TOP=1` adds the reduced top-level build), with the exclusions and unhit cover points of `dv/coverage/exclusions.txt` |
 | `make pnr` | the reduced build (4 ports, 64 KiB, 64 events) through synthesis, layout, the routed checks, equivalence and the gate-level smoke test |
 | `make equiv` | the routed reduced netlist proved equal to the RTL, unit by unit (`make equiv-rtl` needs only `make pnr-synth`, `make equiv-layout` the routed netlist) |
 
