@@ -144,7 +144,7 @@ every `make test` and `make mutants` but do not fail them.
 | Full-build timing | `make synth` misses 600 MHz by 89 ps by the layout estimate, on the path from an output's cell walk to the class ledgers' free sum, and by 1,116 ps in the per-endpoint report (ideal clock, unbuffered nets), where one inverter of the ID lane's row write drives 33 pins of the watermark compare. The memory macros are now driven from registers, which removed the earlier worst path. Two attempts did not reach the clock. |
 | Reduced-build layout | No layout of the current RTL finished routing. The last one, with the units kept apart, was stopped during global routing after 100 minutes to the clock tree on a shared machine with 4 cores. A timing run by hand after the clock tree (placement parasitics, no make target) gave -0.6 ps setup at the slow corner and -67.9 ps and -91.7 ps hold at the slow and fast corners, on input paths whose minimum delay is counted from the ideal clock edge while the registers see about 560 ps of clock tree. The routed figures of an earlier revision were -332.9 ps setup at the slow corner, hold met, 0 unrouted nets and 0 DRC violations. |
 | Equivalence of the routed netlist | `make equiv-layout` has not run on a routed netlist, because no layout of the current flow finished routing. The synthesized reduced netlist proves equal to the RTL in every partition (`make equiv-rtl`), and a netlist taken after floorplanning passed the same check. |
-| Top-level tests under Verilator | Verilator compiles the top-level testbench's main process, into which it inlines every test task, as one C++ function of about 300,000 lines. At `-O1` that file had not compiled after 36 minutes of processor time, so the top-level tests do not run under Verilator in CI. Every top-level test runs in the simulator. Moving the test bodies into class methods, which Verilator does not inline, should shrink that function. |
+| Top-level tests under Verilator | Verilator compiles the top-level testbench's main process, into which it inlines every test task, as one C++ function of about 300,000 lines. At `-O1` that file had not compiled after 36 minutes of processor time. Compiled at `-O0`, a coverage build of the reduced top level took 30 minutes (14 minutes of processor time) on a loaded machine, on revision 67d30ad. Run by hand from that build, 33 of the 47 top-level tests passed and 14 failed at the reduced size. The failures were not examined, and several of those tests assume the 16 ports of the full build. So the top-level tests do not run under Verilator in CI. Every top-level test runs in the simulator. Moving the test bodies into class methods, which Verilator does not inline, should shrink that function. |
 | Top-level coverage | `make coverage` measures the unit tests only, for the same reason. `evb_top` is reached by the top-level smoke unit test, but the cover points of the top-level tests in the test plan have no figure. `make coverage COVERAGE_TOP=1` adds the reduced top level. `egress_reduced/egress_reduced_gapless` passes in the simulator but does not finish under Verilator, and the coverage run leaves it out. |
 | Formal | No property is proved on `evb_top`. The block job (`top_block`), which checks the cell totals, every accepted lossless fragment leaving once, no stall for space, ID order per destination and the bound from completion to emission, ended undecided at 27 of 64 cycles after more than 4,500 s. The scheduler's ID order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` ended undecided. These and the other long jobs run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions and hold in every top-level test. |
 | Mutants 27, 28 and 30 | All three survive their tests and are equal to the design by construction, but none has an eqy proof on the current sources. Row 30's earlier proof no longer counts, because its key covers the write steering, which has changed. The proofs of rows 27 and 28 did not finish (the 4,096-bit allocation map of a bank, and 926 partitions of the timeout unit). Rows 1 and 20 are waived with their reasons in `dv/mutants/waived.txt`. |
