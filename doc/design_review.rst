@@ -142,15 +142,17 @@ Second review
        11, so the other ports' fragments of event 10 are late and no record
        is made.
      - High
-     - Not fixed yet. Lateness in an ID-ordered class still includes the
-       newest opened ID. Listed as a known issue.
-     - ``tb/id_order_lost``, ``tb/id_order_loss``. Still open and listed.
+     - Lateness is judged by the watermark and the tombstones alone. An
+       older event opens out of order and leaves in its place in ID order
+       (see the review of out-of-order opens below).
+     - ``tb/id_order_lost``, ``tb/id_order_loss``. Fixed.
    * - Throughput run with independent uniform lengths: port skew needs more
        cells than the buffer, and leading ports lose about 10% of cycles.
      - High
-     - Not fixed yet. The throughput test reports the measured figure, and a
-       miss is listed as a known issue.
-     - ``tb/throughput``. Still open and listed.
+     - No design that keeps admitted events from waiting for space can hold
+       the leading ports, as the cell budget in the design description shows.
+       The test reports the measured figure, and the miss is listed.
+     - ``tb/throughput``. Listed.
    * - A configuration load in a drained cycle invalidates the watermarks,
        so a late fragment reopens an event that timed out long ago.
      - High
