@@ -41,6 +41,8 @@ clock on ASAP7.
 - Trigger-driven and data-driven building, ID-ordered and completion-ordered
   output per class, destination by hint, ID modulo or least-loaded, and
   deficit round robin between classes.
+- ID order kept when a lost fragment lets a newer event open first: the older
+  event opens out of order into one of 8 places and leaves in its place.
 - Admission with per-class reservations and a dynamic threshold on the shared
   cells, so a fragment of an admitted event never waits for space.
 - Timeouts from 1 us to 100 ms per class, with discard or partial forwarding.
