@@ -40,6 +40,10 @@ rtl/evb_busy.sv
 rtl/evb_dest_select.sv
 rtl/evb_drr.sv
 rtl/evb_sched_queues.sv
+rtl/evb_sched_records.sv
+rtl/evb_sched_commit.sv
+rtl/evb_sched_dispatch.sv
+rtl/evb_sched_release.sv
 rtl/evb_sched.sv
 rtl/evb_egress_walk.sv
 rtl/evb_egress.sv
