@@ -72,7 +72,9 @@ Units
      -
      - BUSY causes, hysteresis, minimum time, busy-time counters.
    * - ``evb_sched``
-     - ``evb_dest_select``, ``evb_sched_queues``, ``evb_drr``
+     - ``evb_dest_select``, ``evb_sched_records``, ``evb_sched_commit``,
+       ``evb_sched_queues``, ``evb_drr``, ``evb_sched_dispatch``,
+       ``evb_sched_release``
      - Event records, destination policies, 16 linked queues, deficit round
        robin, handle release.
    * - ``evb_egress`` (x4)
@@ -272,6 +274,39 @@ so its output takes the next events while it sends one. A discarded event is
 released at once (completion order) or when it reaches the head of its queue
 (ID order). Releases leave one per cycle from pending bits per handle, so a
 burst of discards cannot overflow a queue.
+
+The top of ``evb_sched`` holds the select, which takes one queue head per
+cycle, and the status. The rest is split into these submodules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Submodule
+     - Job
+   * - ``evb_dest_select``
+     - Destination of each open by hint, event-ID modulo or least load.
+   * - ``evb_sched_records``
+     - Class, destination and close slot of every handle in flops. The open
+       fields and the close fields of each commit slot are in memories, read
+       at dispatch.
+   * - ``evb_sched_commit``
+     - Registers the closes and looks up their queue a cycle later. It
+       offers a close straight to an idle destination, links
+       completion-ordered closes, marks their discards for release and
+       delays the ID-ordered closes.
+   * - ``evb_sched_queues``
+     - Linked queues, the out-of-order set with its age matrix and the
+       registered head choice.
+   * - ``evb_drr``
+     - Deficit round robin of one destination (one instance per
+       destination).
+   * - ``evb_sched_dispatch``
+     - Record read, the hold of an offer its destination does not take, the
+       events in flight per destination, and the load count of each
+       destination.
+   * - ``evb_sched_release``
+     - Pending release bits per handle and the pick of one per cycle.
 
 An ID-ordered queue is a linked list in opening order, which is ID order
 as long as its events open in order. An out-of-order open is not linked.
