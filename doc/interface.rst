@@ -756,7 +756,7 @@ Live registers
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
-     - Same bits. ``irq_o`` = OR of ``IRQ_STATUS & IRQ_ENABLE``. Reset 0.
+     - Same bits. ``irq_o`` = OR of ``IRQ_STATUS & IRQ_ENABLE``.
    * - 0x014
      - ``BUSY_STATUS``
      - RO
@@ -780,7 +780,7 @@ Live registers
    * - 0x024
      - ``ERR_COUNT``
      - RO
-     - Records in the error queue, 0 to 64.
+     - Records in the error queue.
    * - 0x028
      - ``ERR_POP``
      - WO
@@ -789,6 +789,8 @@ Live registers
      - ``ERR_HEAD0`` to ``ERR_HEAD3``
      - RO
      - The four words of the head record, zero when the queue is empty.
+
+``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` reset to zero.
 
 Shadowed registers
 ~~~~~~~~~~~~~~~~~~
@@ -823,15 +825,15 @@ Shadowed registers
      - Bits 11:0.
    * - 0x114
      - ``XOFF_CELLS``
-     - 4,096
+     - 4,096 (cells / 8)
      - Bits 15:0, cells.
    * - 0x118
      - ``XON_CELLS``
-     - 8,192
+     - 8,192 (cells / 4)
      - Bits 15:0, cells.
    * - 0x11C
      - ``HEADROOM_CELLS``
-     - 4,096
+     - 4,096 (cells / 8)
      - Bits 15:0, cells.
    * - 0x120
      - ``BUSY_MIN_TIME``
@@ -839,15 +841,15 @@ Shadowed registers
      - Bits 15:0, cycles.
    * - 0x124
      - ``HANDLES_XOFF``
-     - 64
+     - 64 (handles / 8)
      - Bits 9:0, handles.
    * - 0x128
      - ``HANDLES_XON``
-     - 128
+     - 128 (handles / 4)
      - Bits 9:0, handles.
    * - 0x12C
      - ``CAM_XOFF``
-     - 7
+     - 7 (overflow entries - 1)
      - Bits 3:0, entries.
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
@@ -875,7 +877,7 @@ Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
      - Bits 25:0.
    * - +0x0C
      - ``FRAG_MAX_CELLS``
-     - 256
+     - 256 (cells / (8 x ports), at most 256)
      - Bits 8:0, 1 to 256. Other values are not supported.
    * - +0x10
      - ``RESERVED_CELLS``
@@ -886,15 +888,10 @@ Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
      - 16,384
      - Bits 15:0.
 
-The reset configuration is a working one: data-driven, every port and
-destination enabled, four lossless completion-ordered classes that forward
-partial events after 100 us, modulo destination policy.
-
-The reset values that depend on the build are: ``XOFF_CELLS`` and
-``HEADROOM_CELLS`` one eighth of the cells, ``XON_CELLS`` one quarter,
-``HANDLES_XOFF`` one eighth of the handles, ``HANDLES_XON`` one quarter,
-``CAM_XOFF`` the overflow entries less one, and ``FRAG_MAX_CELLS`` the cells
-divided by eight times the ports, at most 256.
+Where a reset value is given with a rule, the number is that of the full
+build, and another build follows the rule with its own sizes (see `Build
+sizes`_). The reset values make a working configuration, so the block builds
+events without any register write.
 
 Statistics
 ~~~~~~~~~~
@@ -916,7 +913,7 @@ cycle.
    * - +0x04
      - ``FRAGS_DROPPED``
      - Fragments of port ``p`` dropped: late at lookup, orphan, duplicate,
-       refused, or port disabled.
+       refused, port not expected by the event's class, or port disabled.
    * - +0x08
      - ``FRAGS_FLAGGED``
      - Accepted fragments with ``crc_error``, ``length_error``,
