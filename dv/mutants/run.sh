@@ -20,7 +20,7 @@
 # MUTANT_TIMEOUT  wall-clock limit of one test in seconds (default 300)
 # MUTANT_TABLE    another table to run (default dv/mutants/mutants.tsv)
 # MUTANT_PROOF_TIMEOUT  wall-clock limit of one proof in seconds (default 900)
-# MUTANT_PROOF_JOBS     partitions one proof checks at once (default 4)
+# MUTANT_PROOF_JOBS     partitions one proof checks at once (default 2)
 # MUTANT_PROVE    run the eqy proofs of the listed survivors; a proof counts
 #                 once its key is entered in dv/mutants/equivalent.txt
 set -uo pipefail
@@ -36,7 +36,7 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 tree=${MUTANT_TREE:-work}
 test_timeout=${MUTANT_TIMEOUT:-300}
 proof_timeout=${MUTANT_PROOF_TIMEOUT:-900}
-proof_jobs=${MUTANT_PROOF_JOBS:-4}
+proof_jobs=${MUTANT_PROOF_JOBS:-2}
 waivers_allowed=2
 
 # Keep the make flags of a calling make away from the runs in the copies
@@ -145,9 +145,24 @@ proof_nomatch() {
         "$equivalents" 2> /dev/null
 }
 
+# Steps that each side of a proof takes after elaboration, and how the
+# partitions are grouped. They and the register map are part of the key, so a
+# proof taken another way is not counted.
+proof_map=dv/mutants/next_state.v
+proof_steps() {
+    local map=$1
+    echo "flatten"
+    echo "dffunmap"
+    echo "expose -dff -cut"
+    echo "techmap -map $map"
+    echo "setundef -zero"
+    echo 'select -assert-none t:$*ff* t:$*latch* t:$mem*'
+}
+proof_merge='/(?!(.*\.)?u_[A-Za-z0-9_]*$).*/'
+
 # Name a proof by its inputs: the module's sources before the fault, the
-# build defines, the fault itself, and the black boxes and unmatched signals
-# where there are any
+# build defines, the fault itself, the proof steps, and the black boxes and
+# unmatched signals where there are any
 proof_key() {
     local copy=$1 file=$2 folder=$3 new=$4 id=$5
     local blackboxes nomatch
@@ -164,16 +179,28 @@ proof_key() {
         grep -o -E '\+define\+[A-Za-z0-9_]+' "$copy/dv/units/$folder/files.f"
         echo "$file"
         echo "$new"
+        proof_steps MAP
+        cat "$copy/$proof_map"
+        echo "$proof_merge"
         [[ -n $blackboxes ]] && echo "blackbox $blackboxes"
         [[ -n $nomatch ]] && echo "nomatch $nomatch"
     } | sha256sum | cut -c1-16
 }
 
 # Prove the mutated module equal to the original with eqy, with the defines
-# of the folder's build, and print PROVED or the reason it was not. A
-# partition that SAT cannot close in two minutes, such as a wide register
-# written at a computed index, goes to PDR, which merges the logic that the
-# fault leaves alike on both sides.
+# of the folder's build, and print PROVED or the reason it was not.
+#
+# Every register is cut into an input for its present value and an output for
+# its next value, reset included, both matched by name on the two sides. The
+# proof is then combinational: equal registers and inputs give equal outputs
+# and equal next registers, which by induction from reset makes the modules
+# equal. The don't-care values that elaboration leaves in reset branches are
+# set to zero on both sides, because PDR otherwise sees two different
+# 4,096-bit structures where the gate's are made free. All partitions but the black-box instances are merged into one, so
+# structural hashing folds the logic that the fault leaves alike before PDR
+# searches, and a wide register written at a computed index costs nothing.
+# One SAT job per partition had not finished on the 4,096-bit allocation map.
+# Instances stay out of the merge because the partitioner stops on them.
 prove_equal() {
     local id=$1 copy=$2 file=$3 folder=$4
     local top defines packages work side source blackbox_args name
@@ -196,6 +223,7 @@ prove_equal() {
             echo "read_slang -DSYNTHESIS $defines -I $copy/rtl -y $copy/rtl -y $copy/rtl/macros" \
                 "--libext .sv $blackbox_args--top $top $packages $source"
             echo "prep -top $top"
+            proof_steps "$copy/$proof_map"
             echo
         done
         echo "[match *]"
@@ -204,10 +232,8 @@ prove_equal() {
             echo "gate-nomatch $name"
         done
         echo
-        echo "[strategy sat]"
-        echo "use sat"
-        echo "depth 1"
-        echo "timeout 120"
+        echo "[partition $top]"
+        echo "merge $proof_merge"
         echo
         echo "[strategy sby]"
         echo "use sby"
@@ -353,8 +379,9 @@ run_one() {
     echo "$id $verdict $test" > "$result"
     rm -rf "$copy"
 }
-export -f run_one copy_tree proof_sources proof_blackboxes proof_nomatch proof_key prove_equal
-export table out tree test_timeout proof_timeout proof_jobs equivalents
+export -f run_one copy_tree proof_sources proof_blackboxes proof_nomatch proof_key proof_steps \
+    prove_equal
+export table out tree test_timeout proof_timeout proof_jobs equivalents proof_map proof_merge
 
 for id in "${ids[@]}"; do
     rm -f "$out/m$id.result"
