@@ -975,7 +975,8 @@ cycle.
        class.
    * - 0x5A4
      - ``OUT_OF_ORDER_FULL``
-     - Opens refused because 8 out-of-order events were held.
+     - Headers refused because no out-of-order place was free for their
+       class, each retry answer included.
    * - 0x600 + 4 x k
      - ``BUSY_TIME``
      - Cycles with BUSY cause ``k`` asserted, ``k`` from 0 to 5. These
