@@ -194,13 +194,15 @@ proof_key() {
 # its next value, reset included, both matched by name on the two sides. The
 # proof is then combinational: equal registers and inputs give equal outputs
 # and equal next registers, which by induction from reset makes the modules
-# equal. The don't-care values that elaboration leaves in reset branches are
-# set to zero on both sides, because PDR otherwise sees two different
-# 4,096-bit structures where the gate's are made free. All partitions but the black-box instances are merged into one, so
+# equal. All partitions but the black-box instances are merged into one, so
 # structural hashing folds the logic that the fault leaves alike before PDR
 # searches, and a wide register written at a computed index costs nothing.
 # One SAT job per partition had not finished on the 4,096-bit allocation map.
 # Instances stay out of the merge because the partitioner stops on them.
+#
+# The don't-care values that elaboration leaves in reset branches are set to
+# zero on both sides. Otherwise the gate's are made free inputs while the
+# gold's stay unknown, and PDR has to search two different 4,096-bit cones.
 prove_equal() {
     local id=$1 copy=$2 file=$3 folder=$4
     local top defines packages work side source blackbox_args name
