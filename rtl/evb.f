@@ -32,6 +32,10 @@ rtl/evb_handle_state.sv
 rtl/evb_handle_pool.sv
 rtl/evb_table_errors.sv
 rtl/evb_table_close.sv
+rtl/evb_id_lookup.sv
+rtl/evb_accept_queue.sv
+rtl/evb_open_space.sv
+rtl/evb_id_decide.sv
 rtl/evb_id_lane.sv
 rtl/evb_event_table.sv
 rtl/evb_timeout.sv
