@@ -19,7 +19,8 @@ module evb_accept_queue
     output logic      issue_valid_o,
     output event_id_t issue_id_o,
 
-    // Compare stage
+    // RAM wait and compare stages
+    output event_id_t fetch_id_o,
     output event_id_t compare_id_o,
 
     // Decide stage
@@ -90,6 +91,7 @@ module evb_accept_queue
   end
 
   assign issue_id_o = issue.event_id;
+  assign fetch_id_o = stage_2_q.trig.event_id;
   assign compare_id_o = stage_3_q.trig.event_id;
   assign decide_valid_o = stage_4_q.valid && !squash_q;
   assign decide_o = stage_4_q.trig;

@@ -99,6 +99,7 @@ module evb_id_lane
     output logic        accept_refused_o,
     output class_t      accept_refused_cls_o
 );
+
   localparam int unsigned NumRowWrites = 3;
 
   typedef struct packed {
@@ -125,6 +126,7 @@ module evb_id_lane
   // Accept lane
   logic accept_issue;
   event_id_t accept_issue_id;
+  event_id_t accept_fetch_id;
   event_id_t accept_compare_id;
   logic accept_valid;
   // The reserved bits of the accept word are not read
@@ -241,12 +243,15 @@ module evb_id_lane
       .rst_ni           (rst_ni),
       .read_valid_i     (header_1_q.valid),
       .read_id_i        (header_1_q.hdr.event_id),
+      .fetch_id_i       (header_2_q.hdr.event_id),
       .compare_id_i     (header_3_q.hdr.event_id),
       .decide_valid_i   (header_valid),
       .decide_id_i      (header_4_q.hdr.event_id),
       .row_write_valid_i(row_write_valid),
       .row_write_set_i  (row_write_set),
       .row_write_row_i  (row_write_row),
+      .table_write_id_i (table_write.entry.event_id),
+      .table_write_set_i(table_write.location.set),
       .table_write_i    (write_q),
       .way_status_i     (way_status_i),
       .cam_i            (cam_i),
@@ -264,6 +269,7 @@ module evb_id_lane
       .trig_ready_o  (trig_ready_o),
       .issue_valid_o (accept_issue),
       .issue_id_o    (accept_issue_id),
+      .fetch_id_o    (accept_fetch_id),
       .compare_id_o  (accept_compare_id),
       .decide_valid_o(accept_valid),
       .decide_o      (accept_decide),
@@ -278,12 +284,15 @@ module evb_id_lane
       .rst_ni           (rst_ni),
       .read_valid_i     (accept_issue),
       .read_id_i        (accept_issue_id),
+      .fetch_id_i       (accept_fetch_id),
       .compare_id_i     (accept_compare_id),
       .decide_valid_i   (accept_valid),
       .decide_id_i      (accept_decide.event_id),
       .row_write_valid_i(row_write_valid),
       .row_write_set_i  (row_write_set),
       .row_write_row_i  (row_write_row),
+      .table_write_id_i (table_write.entry.event_id),
+      .table_write_set_i(table_write.location.set),
       .table_write_i    (write_q),
       .way_status_i     (way_status_i),
       .cam_i            (cam_i),
@@ -436,7 +445,14 @@ module evb_id_lane
       write_q <= '0;
       row_write_q <= '0;
     end else begin
-      write_q <= table_write;
+      // Hold the fields of the last write until the next one. The open record
+      // and the event facts carry the same values into RAM write ports, and
+      // synthesis would merge an identical register with them.
+      if (table_write.valid) begin
+        write_q <= table_write;
+      end else begin
+        write_q.valid <= 1'b0;
+      end
       row_write_q[0] <= '{
           valid: table_write.valid && !table_write.location.in_cam,
           row: write_row,

@@ -15,7 +15,8 @@ module evb_id_lookup
     input logic      read_valid_i,
     input event_id_t read_id_i,
 
-    // Compare and decide stages
+    // RAM wait, compare and decide stages
+    input event_id_t fetch_id_i,
     input event_id_t compare_id_i,
     input logic      decide_valid_i,
     input event_id_t decide_id_i,
@@ -25,7 +26,9 @@ module evb_id_lookup
     input set_t     [NumRowWrites-1:0] row_write_set_i,
     input tag_row_t [NumRowWrites-1:0] row_write_row_i,
 
-    // Table write of the cycle before the decide
+    // Table write of this cycle, and of the cycle before the decide
+    input event_id_t  table_write_id_i,
+    input set_t       table_write_set_i,
     input tag_write_t table_write_i,
 
     // Way state and CAM
@@ -42,11 +45,13 @@ module evb_id_lookup
   tag_row_t row_patched;
   tag_row_t row_q;
   lookup_t lookup_q;
+  logic fetch_match_q;
+  logic write_match_q;
+  logic write_set_match_q;
 
-  // Apply a row write to a row of the same set
-  function automatic tag_row_t patch(tag_row_t row, set_t set, logic write_valid, set_t write_set,
-                                     tag_row_t write_row);
-    if (write_valid && write_set == set) begin
+  // Apply a row write that hits the set of the row
+  function automatic tag_row_t patch(tag_row_t row, logic hit, tag_row_t write_row);
+    if (hit) begin
       return write_row;
     end
     return row;
@@ -86,17 +91,18 @@ module evb_id_lookup
   endfunction
 
   // Correct a lookup with the table write of the cycle before
-  function automatic lookup_t refresh(lookup_t found, event_id_t id, tag_write_t write);
+  function automatic lookup_t refresh(lookup_t found, logic id_match, logic set_match,
+                                      tag_write_t write);
     lookup_t result;
     result = found;
-    if (write.valid && write.entry.event_id == id) begin
+    if (write.valid && id_match) begin
       result.hit_open = !write.tomb;
       result.hit_tomb = write.tomb;
       result.tomb_reason = CloseDropped;
       result.location = write.location;
       result.entry = write.entry;
     end else if (write.valid && !write.location.in_cam && !found.location.in_cam &&
-                 (found.hit_open || found.hit_tomb) && write.location.set == found.location.set &&
+                 (found.hit_open || found.hit_tomb) && set_match &&
                  write.location.way == found.location.way) begin
       result.hit_open = 1'b0;
       result.hit_tomb = 1'b0;
@@ -121,13 +127,30 @@ module evb_id_lookup
       .rdata_o(row_raw)
   );
 
+  // Compare the sets of the newest row write and the table write a stage
+  // early. Their register also drives the write ports of the tag and event
+  // RAMs, so synthesis loads it too heavily for a compare at the start of the
+  // next stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_match_q <= 1'b0;
+      write_match_q <= 1'b0;
+      write_set_match_q <= 1'b0;
+    end else begin
+      fetch_match_q <= table_write_set_i == id_set(fetch_id_i);
+      write_match_q <= table_write_id_i == compare_id_i;
+      write_set_match_q <= table_write_set_i == compare_set;
+    end
+  end
+
   // Patch the row, oldest write first
   always_comb begin
     row_patched = row_raw;
-    for (int i = NumRowWrites - 1; i >= 0; i--) begin
-      row_patched = patch(row_patched, compare_set, row_write_valid_i[i], row_write_set_i[i],
+    for (int i = NumRowWrites - 1; i > 0; i--) begin
+      row_patched = patch(row_patched, row_write_valid_i[i] && row_write_set_i[i] == compare_set,
                           row_write_row_i[i]);
     end
+    row_patched = patch(row_patched, row_write_valid_i[0] && fetch_match_q, row_write_row_i[0]);
   end
 
   // Compare the patched row
@@ -137,13 +160,29 @@ module evb_id_lookup
   end
 
   // Bring the row and the lookup up to date for the decide
-  assign row_o = patch(
-      row_q, decide_set, row_write_valid_i[0], row_write_set_i[0], row_write_row_i[0]
-  );
-  assign found_o = refresh(lookup_q, decide_id_i, table_write_i);
+  assign row_o   = patch(row_q, row_write_valid_i[0] && write_set_match_q, row_write_row_i[0]);
+  assign found_o = refresh(lookup_q, write_match_q, write_set_match_q, table_write_i);
 
   `EVB_ASSERT(FoundOneKind, decide_valid_i |-> !(found_o.hit_open && found_o.hit_tomb))
-  `EVB_COVER(DecideSeesWrite,
-             decide_valid_i && table_write_i.valid && table_write_i.entry.event_id == decide_id_i)
+  // Check the early compares against the late ones they replace
+  logic fetch_set_hit;
+  logic write_id_hit;
+  logic write_set_hit;
+  logic row_set_hit;
+
+  assign fetch_set_hit = row_write_valid_i[0] && row_write_set_i[0] == compare_set;
+  assign write_id_hit  = table_write_i.valid && table_write_i.entry.event_id == decide_id_i;
+  assign write_set_hit = table_write_i.valid && table_write_i.location.set == decide_set;
+  assign row_set_hit   = row_write_valid_i[0] && row_write_set_i[0] == decide_set;
+
+  `EVB_ASSERT(FetchMatchInTime, decide_valid_i |-> $past
+                                (fetch_set_hit == (row_write_valid_i[0] && fetch_match_q)))
+  `EVB_ASSERT(WriteMatchInTime,
+              decide_valid_i |-> write_id_hit == (table_write_i.valid && write_match_q))
+  `EVB_ASSERT(WriteSetMatchInTime,
+              decide_valid_i |-> write_set_hit == (table_write_i.valid && write_set_match_q))
+  `EVB_ASSERT(RowSetMatchInTime,
+              decide_valid_i |-> row_set_hit == (row_write_valid_i[0] && write_set_match_q))
+  `EVB_COVER(DecideSeesWrite, decide_valid_i && write_id_hit)
 
 endmodule
