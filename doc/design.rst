@@ -135,16 +135,80 @@ own bank of ``evb_frag_store`` and, one cycle later, closes the fragment.
 Event table
 -----------
 
-The ID lane takes one header and one accept per cycle. A header is read from
-one of two copies of the tag RAM in stage 1, compared with the four ways and
-the overflow entries in stage 3, decided in stage 4 and answered in stage 5.
+The ID lane takes one header and one accept per cycle. Each of the two lanes
+reads its own copy of the tag RAM, which answers two cycles after the read, so
+a lookup takes the cycles below. They are counted from the transfer of a
+header (cycle 0) or the issue of an accept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Header
+     - Accept
+     - Step
+   * - 1
+     - 0
+     - Hash the ID to its set and read the tag row.
+   * - 2
+     - 1
+     - Wait for the RAM.
+   * - 3
+     - 2
+     - Patch the row with the last three row writes, compare the four ways and
+       the overflow entries, and compare the ID and set with the table write of
+       the cycle.
+   * - 4
+     - 3
+     - Decide against the handle state, the watermarks, the way state and the
+       table write of the cycle before, then update the flops.
+   * - 5
+     - 4
+     - Write the tag row and answer the header.
+
 The accept lane runs one cycle ahead of the header lane, so an accept and a
-header of one ID in the same cycle are decided accept first. Later lookups
-patch their tag row with the last three row writes, and the decide stage
-corrects its result with the previous cycle's write, so back-to-back headers
-of one event and two first fragments of one new event see each other. Way
-state (free, open, tombstone) and the overflow entries are in flops, and a
-retire is a direct write of the way state.
+header of one ID in the same cycle are decided accept first. The patches and
+the correction by the previous cycle's write let back-to-back headers of one
+event and two first fragments of one new event see each other.
+
+The compares with the newest row write and the table write are made one stage
+early and registered (in header cycle 2 for the patch and in cycle 3 for the
+correction). The registers of those writes hold the same values as the open
+record and the event facts, which drive the RAM write ports, and synthesis
+merges identical registers into one heavily loaded net. A compare on that net
+at the start of the decide missed the clock in the paths to the watermarks,
+the way state and the handle pool. For the same reason the table
+write register keeps its fields between writes, so it is never identical to
+the open record.
+
+Way state (free, open, tombstone), the overflow entries, the watermarks
+and the out-of-order places change at the end of the decide cycle, so the next
+decide sees them without a bypass. A retire is a direct write of the way
+state. Only the opening lane of the building mode writes rows.
+
+The lane is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``evb_id_lane``
+     - Header stages, table and row writes with their history, handle and
+       pool updates, watermark requests, wake-up counters, registered results.
+   * - ``evb_id_lookup`` (x2)
+     - One tag RAM copy, the row patches, the compare of ways and overflow
+       entries, and the correction by the table write.
+   * - ``evb_accept_queue``
+     - Four-entry accept buffer, issue and re-issue of an accept that waits,
+       accept stages.
+   * - ``evb_open_space``
+     - Way or overflow entry for an open, reserves of handles, overflow
+       entries and places for the enabled lossless classes, out-of-order
+       place credits.
+   * - ``evb_id_decide``
+     - Decisions on the header and the accept, grant and port check per class.
 
 The decide stage registers its open and join of a handle, and the handle's
 flags (in use, closed, seen ports, truncated, mismatch) take them one cycle
