@@ -57,9 +57,10 @@ Units
      - Descriptors per port bank, SECDED link banks with write queues,
        forwarding and aging, the discard walker.
    * - ``evb_event_table``
-     - ``evb_id_lane``, ``evb_way_state``, ``evb_handle_state``,
-       ``evb_handle_pool``, ``evb_watermarks``, ``evb_table_close``,
-       ``evb_table_errors``
+     - ``evb_id_lane`` (with ``evb_id_lookup``, ``evb_accept_queue``,
+       ``evb_open_space``, ``evb_id_decide``), ``evb_way_state``,
+       ``evb_handle_state``, ``evb_handle_pool``, ``evb_watermarks``,
+       ``evb_table_close``, ``evb_table_errors``
      - ID lane, done flags and completion, handle pool and release, close
        records, error records.
    * - ``evb_timeout``
