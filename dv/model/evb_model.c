@@ -202,18 +202,25 @@ void check_supported(int cls)
 }
 
 /* Stored words and truncation under the share of the class that takes the fragment */
-void fragment_apply_grant(model_fragment *fragment, int cls)
+void fragment_apply_grant(model_fragment *fragment, const model_config *config, int cls)
 {
     uint32_t grant_cells = (fragment->length + CELL_WORDS - 1) / CELL_WORDS;
     uint32_t grant_words;
 
-    if (grant_cells > class_frag_max(&evb_model.active, cls)) {
-        grant_cells = class_frag_max(&evb_model.active, cls);
+    if (grant_cells > class_frag_max(config, cls)) {
+        grant_cells = class_frag_max(config, cls);
     }
     grant_words = grant_cells * CELL_WORDS;
     fragment->grant_cls = cls;
     fragment->stored = fragment->kept < grant_words ? fragment->kept : grant_words;
     fragment->truncated = fragment->length > grant_words;
+}
+
+/* Configuration an event was opened under. A record can be popped after a
+ * later load, so it must be judged by this copy and not the active one. */
+const model_config *event_config(const model_event *event)
+{
+    return event->config_valid ? &event->config_at_open : &evb_model.active;
 }
 
 uint32_t class_expected(const model_config *config, int cls)
@@ -606,6 +613,8 @@ void evb_model_accept(long long word, long long cycle)
     event->hint_valid = (int)((bits >> 48) & 1);
     event->accept_cycle = cycle;
     event->accept_stat_epoch = evb_model.stat_epoch;
+    event->config_at_open = evb_model.active;
+    event->config_valid = 1;
     event->expected_at_open = class_expected(&evb_model.active, cls);
     event->lossless = class_lossless(&evb_model.active, cls);
     event->forward = class_forward(&evb_model.active, cls);
@@ -705,7 +714,7 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
         fragment->crc_error = crc32_words(words, count - 1) != trailer;
         fragment->length_error = fragment->received != fragment->length;
         fragment->bcid_range = fragment->bcid > (evb_model.active.bcid_max & 0xFFF);
-        fragment_apply_grant(fragment, fragment->cls);
+        fragment_apply_grant(fragment, &evb_model.active, fragment->cls);
         if (fragment->kept) {
             fragment->payload = (uint32_t *)malloc(fragment->kept * sizeof(uint32_t));
             memcpy(fragment->payload, words + 3, fragment->kept * sizeof(uint32_t));
@@ -728,11 +737,13 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
             }
         }
         if (event->has_accept && !event->data_driven) {
-            fragment_apply_grant(fragment, event->accept_cls);
+            fragment_apply_grant(fragment, &evb_model.active, event->accept_cls);
         } else {
             check_supported(fragment->cls);
         }
         if (first && !event->has_accept && event->data_driven) {
+            event->config_at_open = evb_model.active;
+            event->config_valid = 1;
             event->expected_at_open = class_expected(&evb_model.active, fragment->cls);
             event->lossless = class_lossless(&evb_model.active, fragment->cls);
             event->forward = class_forward(&evb_model.active, fragment->cls);
@@ -794,5 +805,5 @@ long long evb_model_event_deadline(int event_id, int cls)
     if (open == NEVER_CYCLE) {
         return -1;
     }
-    return open + (long long)(evb_model.active.timeout[cls] & 0x3FFFFFF);
+    return open + (long long)(event_config(&evb_model.events[index])->timeout[cls] & 0x3FFFFFF);
 }

@@ -127,6 +127,28 @@ enum memory_fault {
 /* Cell chains of one fragment, taken in turn by its cells */
 #define FRAGMENT_CHAINS 4
 
+/* Shadowed configuration */
+typedef struct {
+    uint32_t port_enable;
+    uint32_t mode;
+    uint32_t dest_enable;
+    uint32_t orphan_wait;
+    uint32_t bcid_max;
+    uint32_t xoff_cells;
+    uint32_t xon_cells;
+    uint32_t headroom_cells;
+    uint32_t busy_min_time;
+    uint32_t handles_xoff;
+    uint32_t handles_xon;
+    uint32_t cam_xoff;
+    uint32_t class_ctrl[NUM_CLASSES];
+    uint32_t expected[NUM_CLASSES];
+    uint32_t timeout[NUM_CLASSES];
+    uint32_t frag_max_cells[NUM_CLASSES];
+    uint32_t reserved_cells[NUM_CLASSES];
+    uint32_t quantum[NUM_CLASSES];
+} model_config;
+
 typedef struct {
     uint32_t id;
     int run;
@@ -169,6 +191,8 @@ typedef struct {
     int truncation_record;
 
     /* configuration at open */
+    model_config config_at_open;
+    int config_valid;
     uint32_t expected_at_open;
     int lossless;
     int forward;
@@ -188,27 +212,6 @@ typedef struct {
 
     int finished;
 } model_event;
-
-typedef struct {
-    uint32_t port_enable;
-    uint32_t mode;
-    uint32_t dest_enable;
-    uint32_t orphan_wait;
-    uint32_t bcid_max;
-    uint32_t xoff_cells;
-    uint32_t xon_cells;
-    uint32_t headroom_cells;
-    uint32_t busy_min_time;
-    uint32_t handles_xoff;
-    uint32_t handles_xon;
-    uint32_t cam_xoff;
-    uint32_t class_ctrl[NUM_CLASSES];
-    uint32_t expected[NUM_CLASSES];
-    uint32_t timeout[NUM_CLASSES];
-    uint32_t frag_max_cells[NUM_CLASSES];
-    uint32_t reserved_cells[NUM_CLASSES];
-    uint32_t quantum[NUM_CLASSES];
-} model_config;
 
 typedef struct {
     uint32_t words[4];
@@ -359,7 +362,8 @@ int class_policy(const model_config *config, int cls);
 int class_forward(const model_config *config, int cls);
 uint32_t class_frag_max(const model_config *config, int cls);
 void check_supported(int cls);
-void fragment_apply_grant(model_fragment *fragment, int cls);
+void fragment_apply_grant(model_fragment *fragment, const model_config *config, int cls);
+const model_config *event_config(const model_event *event);
 int event_class_mask(const model_event *event);
 int port_expectation(const model_event *event, int port);
 uint32_t class_expected(const model_config *config, int cls);

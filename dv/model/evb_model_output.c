@@ -214,7 +214,7 @@ static int pick_fragment(model_event *event, int port, int cls, const uint32_t *
         if (fragment->fate != FATE_OPEN) {
             continue;
         }
-        fragment_apply_grant(fragment, cls);
+        fragment_apply_grant(fragment, &evb_model.active, cls);
         if (first_open < 0) {
             first_open = k;
         }
@@ -580,6 +580,7 @@ int model_match_record(int record_index)
     uint32_t received = record->words[2] >> 16;
     int index;
     model_event *event;
+    const model_config *config;
 
     if (record->matched) {
         return 1;
@@ -656,23 +657,24 @@ int model_match_record(int record_index)
 
     event->record_type = type;
     event->record_cycle = record->cycle;
-    if (missing != (class_expected(&evb_model.active, cls) & ~received)) {
+    config = event_config(event);
+    if (missing != (class_expected(config, cls) & ~received)) {
         model_mismatch("timeout record of event %u: missing ports 0x%04X, expected 0x%04X", id,
-                       missing, class_expected(&evb_model.active, cls) & ~received);
+                       missing, class_expected(config, cls) & ~received);
     }
-    if (type == 1 && class_forward(&evb_model.active, cls)) {
+    if (type == 1 && class_forward(config, cls)) {
         model_mismatch("event %u of class %d was discarded, the class forwards partial events", id,
                        cls);
     }
-    if (type == 2 && !class_forward(&evb_model.active, cls)) {
+    if (type == 2 && !class_forward(config, cls)) {
         model_mismatch("event %u of class %d was forwarded, the class discards on timeout", id,
                        cls);
     }
 
-    if (received & ~class_expected(&evb_model.active, cls)) {
+    if (received & ~class_expected(config, cls)) {
         model_mismatch("timeout record of event %u: received ports 0x%04X, class %d expects "
                        "0x%04X",
-                       id, received, cls, class_expected(&evb_model.active, cls));
+                       id, received, cls, class_expected(config, cls));
     }
 
     /* Fragments of a discarded event are accounted by its record */
@@ -692,7 +694,7 @@ int model_match_record(int record_index)
 
                 if (fragment->fate == FATE_OPEN) {
                     fragment->fate = FATE_DISCARDED;
-                    fragment_apply_grant(fragment, cls);
+                    fragment_apply_grant(fragment, config, cls);
                     if (fragment->truncated) {
                         event->truncated_any = 1;
                     }

@@ -764,6 +764,29 @@ static void test_shadow_load(void)
     evb_model_drained(cycle);
     expect("drained cycle at the write is reported",
            strstr(evb_model_message(), "not after the shadowed write") != NULL);
+
+    /* Pop the record of a timed-out event after a load that disables its missing port */
+    restart();
+    write_reg(0x208, 600);
+    build_full(parts, list, 32, 6);
+    for (port = 0; port < NUM_PORTS - 1; port++) {
+        send(port, &parts[port]);
+    }
+    list[3] = NULL;
+    cycle += 700;
+    encode_event(&out, 0, 0, 32, 7, list, 0xF, 1, 32);
+    expect("partial event before the load", emit(0, &out) == 0);
+    write_reg(0x100, 0x7);
+    build_full(parts, list, 33, 6);
+    for (port = 0; port < NUM_PORTS - 1; port++) {
+        send(port, &parts[port]);
+    }
+    list[3] = NULL;
+    encode_event(&out, 1, 0, 33, 7, list, 0x7, 0, 32);
+    expect("event after the load", emit(1, &out) == 0);
+    expect("record popped after the load names the port missing at the open",
+           evb_model_error_record((0x8 << 16) | 0x2, 32, (0x7 << 16) | 7, 900) == 0);
+    expect("finish with the record popped after the load", evb_model_finish() == 0);
 }
 
 static uint32_t random_state = 0x2545F491u;
