@@ -8,6 +8,9 @@ package evb_tb_pkg;
   localparam int unsigned MaxEventBeats = 2 + NumPorts * (1 + MaxPayloadWords / BeatWords);
   localparam int unsigned MaxEventWords = MaxEventBeats * BeatWords;
 
+  // Input duty and output rate targets hold for the full build only
+  localparam bit FullBuild = NumPorts == 16 && NumCells == 32768 && NumHandles == 512;
+
   // Seeded generator
   class tb_rng;
     bit [63:0] state;

@@ -501,9 +501,9 @@ endtask
 
 // Admitted events fill the buffer while every output is stalled
 task automatic test_space_no_stall();
-  localparam int unsigned Share = 64;
-  localparam int unsigned Words = Share * 16;
   localparam int unsigned StallLimit = 64;
+  int unsigned share;
+  int unsigned words;
   int admitted;
   int events;
   logic [31:0] value;
@@ -512,17 +512,23 @@ task automatic test_space_no_stall();
   real duty;
   bit check_cells;
 
-  admitted = int'(NumCells) / (int'(Share) * NumPorts) - 2;
+  // Size the share so that 32 events fill the buffer (64 cells at the full
+  // build). The stalled outputs can free up to eight cells each, so an event
+  // must be larger than that for the one beyond the buffer to be held.
+  share = NumCells / (NumPorts * 32);
+  while (share * NumPorts <= OutputReadAhead * NumDests) share *= 2;
+  words = share * CellWords;
+  admitted = int'(NumCells) / (int'(share) * NumPorts) - 2;
   events = admitted + 3;
   refused_id = 600 + events - 1;
   check_cells = $test$plusargs("check_cells");
-  note($sformatf("%0d events of %0d-cell fragments, outputs stalled", admitted, Share));
-  set_class(0, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, 1_000_000, Share, NumCells);
+  note($sformatf("%0d events of %0d-cell fragments, outputs stalled", admitted, share));
+  set_class(0, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, 1_000_000, share, NumCells);
   for (int c = 1; c < NumClasses; c++)
     set_class(c, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, 60_000, 1);
-  cfg_write(AddrXoffCells, 4 * Share * NumPorts);
+  cfg_write(AddrXoffCells, 4 * share * NumPorts);
   cfg_write(RegHeadroomCells, 0);
-  cfg_write(AddrXonCells, 8 * Share * NumPorts);
+  cfg_write(AddrXonCells, 8 * share * NumPorts);
   wait_cycles(8);
   reg_read(RegStatus, value);
   if (value[StatusCfgInvalid]) tb_fail("configuration reads invalid");
@@ -535,7 +541,7 @@ task automatic test_space_no_stall();
   duty_ready = 0;
   duty_enable = 1'b1;
   for (int e = 0; e < admitted; e++)
-    plan_event(32'(600 + e), 0, AllPorts, Words, Words, random_bcid());
+    plan_event(32'(600 + e), 0, AllPorts, words, words, random_bcid());
   wait_links_idle();
   stall_watch = 1'b0;
   duty_enable = 1'b0;
@@ -551,8 +557,8 @@ task automatic test_space_no_stall();
             ));
   wait_cycles(200);
   if (check_cells)
-    plan_read_range(RegFreeCells, NumCells - admitted * NumPorts * Share,
-                    NumCells - admitted * NumPorts * Share + OutputReadAhead * NumDests,
+    plan_read_range(RegFreeCells, NumCells - admitted * NumPorts * share,
+                    NumCells - admitted * NumPorts * share + OutputReadAhead * NumDests,
                     "FREE_CELLS with the buffer filled");
   reg_read(AddrBusyStatus, value);
   if (!value[CauseSpace]) tb_fail($sformatf("BUSY_STATUS 0x%02h lacks the space cause", value));
@@ -560,8 +566,8 @@ task automatic test_space_no_stall();
   // Two more events fit and the last one must wait for space
   note("three more events, the last beyond the buffer");
   for (int e = admitted; e < events; e++)
-    plan_event(32'(600 + e), 0, AllPorts, Words, Words, random_bcid());
-  held_until  = cycle + 2 * (Words + 4) + 500;
+    plan_event(32'(600 + e), 0, AllPorts, words, words, random_bcid());
+  held_until  = cycle + 2 * (words + 4) + 500;
   wait_active = 1'b1;
   while (cycle < held_until) @(posedge clk);
   wait_active = 1'b0;
@@ -574,8 +580,8 @@ task automatic test_space_no_stall();
             (events - 1) * NumPorts
             ));
   if (check_cells)
-    plan_read_range(RegFreeCells, NumCells - (events - 1) * NumPorts * Share,
-                    NumCells - (events - 1) * NumPorts * Share + OutputReadAhead * NumDests,
+    plan_read_range(RegFreeCells, NumCells - (events - 1) * NumPorts * share,
+                    NumCells - (events - 1) * NumPorts * share + OutputReadAhead * NumDests,
                     "FREE_CELLS with the last event held");
 
   // Release the outputs and let everything drain
@@ -592,8 +598,8 @@ endtask
 
 // A lossy class refuses whole events while the outputs hold the buffer
 task automatic test_lossy_refuse();
-  localparam int unsigned Share = 16;
-  localparam int unsigned Words = Share * 16;
+  int unsigned share;
+  int unsigned words;
   int events;
   int sent;
   int refused;
@@ -601,15 +607,20 @@ task automatic test_lossy_refuse();
   logic [31:0] value;
 
   if (!$value$plusargs("events=%d", events)) events = 24;
-  note($sformatf("lossy class, alpha 1/16, %0d events of %0d-cell fragments", events, Share));
-  set_class(0, class_ctrl(0, 0, PolicyModulo, 0, -4), AllPorts, 60_000, Share);
+
+  // Size the share so that about seven events fit under alpha 1/16 at every
+  // build (16 cells at the full build)
+  share = NumCells / (NumPorts * 128);
+  words = share * CellWords;
+  note($sformatf("lossy class, alpha 1/16, %0d events of %0d-cell fragments", events, share));
+  set_class(0, class_ctrl(0, 0, PolicyModulo, 0, -4), AllPorts, 60_000, share);
   for (int c = 1; c < NumClasses; c++)
     set_class(c, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, 60_000, 1);
   wait_cycles(8);
   plan_stall_outputs();
   for (int e = 0; e < events; e++)
-    plan_event(32'(800 + e), 0, AllPorts, Words, Words, random_bcid());
-  wait_cycles(events * int'(Words + 4) / 2);
+    plan_event(32'(800 + e), 0, AllPorts, words, words, random_bcid());
+  wait_cycles(events * int'(words + 4) / 2);
   note($sformatf("outputs released after %0d fragments", frags_in));
   plan_release_outputs();
   wait_drained();
@@ -937,7 +948,12 @@ task automatic test_id_order_wrap_loss();
   note("four ports, port 0 loses events 0xFFFFFFFE to 0x1 and opens 0x2 first");
   cfg_write(RegPortEnable, 32'hF);
   cfg_write(RegDestEnable, 32'h1);
-  set_class(0, class_ctrl(1, 1, PolicyModulo, 1), 32'hF, Timeout);
+
+  // Share one cell per port, which the fragments need. With the reset share
+  // the reduced build has room for about three open events of the class, so
+  // the events port 0 opens ahead would hold the lost ones back until they
+  // are late.
+  set_class(0, class_ctrl(1, 1, PolicyModulo, 1), 32'hF, Timeout, 1);
 
   // Step the watermark towards the wrap
   steps = '{32'h4000_0000, 32'h8000_0000, 32'hC000_0000};
@@ -1208,13 +1224,58 @@ function automatic int word_bit(int word);
   return int'(CodeLaneBits) * (word / 2) + 32 * (word % 2);
 endfunction
 
+// Links of the reduced build
+// The reduced build keeps its chain links in flops rather than in a macro
+// model, so the links of each bank are reached by their hierarchical name.
+`ifdef EVB_BUILD_REDUCED
+for (genvar b = 0; b < NumBanks; b++) begin : gen_link_backdoor
+  function automatic logic [255:0] read(int row);
+    return 256'(dut.u_frag_store.u_link_store.gen_bank[b].u_ram.gen_flops.memory_q[row]);
+  endfunction
+
+  function automatic void flip(int row, int bit_index);
+    dut.u_frag_store.u_link_store.gen_bank[b].u_ram.gen_flops.memory_q[row][bit_index] ^= 1'b1;
+  endfunction
+end
+
+function automatic logic [255:0] link_flop_read(int bank, int row);
+  case (bank)
+    0: return gen_link_backdoor[0].read(row);
+    1: return gen_link_backdoor[1].read(row);
+    2: return gen_link_backdoor[2].read(row);
+    3: return gen_link_backdoor[3].read(row);
+    4: return gen_link_backdoor[4].read(row);
+    5: return gen_link_backdoor[5].read(row);
+    6: return gen_link_backdoor[6].read(row);
+    default: return gen_link_backdoor[7].read(row);
+  endcase
+endfunction
+
+function automatic void link_flop_flip(int bank, int row, int bit_index);
+  case (bank)
+    0: gen_link_backdoor[0].flip(row, bit_index);
+    1: gen_link_backdoor[1].flip(row, bit_index);
+    2: gen_link_backdoor[2].flip(row, bit_index);
+    3: gen_link_backdoor[3].flip(row, bit_index);
+    4: gen_link_backdoor[4].flip(row, bit_index);
+    5: gen_link_backdoor[5].flip(row, bit_index);
+    6: gen_link_backdoor[6].flip(row, bit_index);
+    default: gen_link_backdoor[7].flip(row, bit_index);
+  endcase
+endfunction
+`endif
+
 // Check that the link of a cell leads to the cell four places on, and flip its bits
 task automatic flip_link(cell_place_t place, cell_place_t next, int bits[$], output bit done);
   logic [255:0] value;
   int slot;
   done = 1'b0;
+`ifdef EVB_BUILD_REDUCED
+  value = link_flop_read(place.bank, place.tile_row * tile_depth + place.row);
+`else
   slot = link_tile[place.bank * 64 + place.tile_row];
   ram_read(slot, place.row, value);
+`endif
   if (int'(value[CellAddrBits-1:0]) != cell_address(next)) begin
     tb_fail($sformatf(
             "link of cell 0x%04h holds 0x%h, not the next cell 0x%04h",
@@ -1224,7 +1285,11 @@ task automatic flip_link(cell_place_t place, cell_place_t next, int bits[$], out
             ));
     return;
   end
+`ifdef EVB_BUILD_REDUCED
+  foreach (bits[i]) link_flop_flip(place.bank, place.tile_row * tile_depth + place.row, bits[i]);
+`else
   foreach (bits[i]) ram_flip(slot, place.row, bits[i]);
+`endif
   done = 1'b1;
 endtask
 

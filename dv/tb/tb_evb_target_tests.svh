@@ -109,10 +109,11 @@ function automatic void rate_report(string run, int dest, output real rate, outp
        rate_idle_between[dest],
        rate_payload[dest]
        ));
-  print_figure($sformatf("egress_%s_dest%0d_bytes_per_cycle", run, dest), rate,
-               $sformatf("target>=%0.4f", target), rate_beats[dest] > 0 && rate >= target);
-  print_figure($sformatf("egress_%s_dest%0d_idle_cycles", run, dest), real'(rate_idle[dest]),
-               "target<=0", rate_idle[dest] == 0, 1'b1);
+  if (rate_beats[dest] == 0) tb_fail($sformatf("%s dest %0d sent no beat", run, dest));
+  print_rate_figure($sformatf("egress_%s_dest%0d_bytes_per_cycle", run, dest), rate,
+                    $sformatf("target>=%0.4f", target), rate_beats[dest] > 0 && rate >= target);
+  print_rate_figure($sformatf("egress_%s_dest%0d_idle_cycles", run, dest), real'(rate_idle[dest]),
+                    "target<=0", rate_idle[dest] == 0, 1'b1);
 endfunction
 
 // Output rate on one destination, then on four at once
@@ -126,11 +127,16 @@ task automatic test_egress_rate();
   real target;
   real total_rate;
   real total_target;
+  // Size the fragments by the build: the reset share for one output, and for
+  // four outputs a length at which all events fill the buffer (16 KiB and
+  // 4 KiB at the full build)
   if (!$value$plusargs("events=%d", events)) events = 16;
-  if (!$value$plusargs("length=%d", length)) length = int'(MaxPayloadWords);
+  if (!$value$plusargs("length=%d", length)) length = int'(FragMaxCellsReset * CellWords);
   if (!$value$plusargs("wide_events=%d", wide_events)) wide_events = 32;
-  if (!$value$plusargs("wide_length=%d", wide_length)) wide_length = 1024;
+  if (!$value$plusargs("wide_length=%d", wide_length))
+    wide_length = int'(NumCells) / (wide_events * NumPorts) * int'(CellWords);
   if (!$value$plusargs("wide_held=%d", held_events)) held_events = 3 * wide_events / 4;
+  if (!FullBuild) note("the output rate targets hold for the full build, so figures are for information");
 
   // Run one destination, which the ports outpace after the first event
   note($sformatf(
@@ -176,8 +182,8 @@ task automatic test_egress_rate();
     total_target += target;
     expect_event_count(d, wide_events / NumDests);
   end
-  print_figure("egress_four_total_bytes_per_cycle", total_rate,
-               $sformatf("target>=%0.4f", total_target), total_rate >= total_target);
+  print_rate_figure("egress_four_total_bytes_per_cycle", total_rate,
+                    $sformatf("target>=%0.4f", total_target), total_rate >= total_target);
 endtask
 
 // Interrupt cause raised in the cycle of the write that clears it

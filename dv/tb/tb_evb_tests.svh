@@ -2,6 +2,19 @@
 
 localparam logic [31:0] AllPorts = 32'((64'h1 << NumPorts) - 1);
 
+// Print a rate figure, which fails the test only at the full build
+function automatic void print_rate_figure(string name, real value, string target, bit pass,
+                                          bit whole = 1'b0);
+  if (FullBuild) begin
+    print_figure(name, value, target, pass, whole);
+  end else if (whole) begin
+    $display("FIGURE %s %0d info (%s holds for the full build only)", name, longint'(value),
+             target);
+  end else begin
+    $display("FIGURE %s %0.4f info (%s holds for the full build only)", name, value, target);
+  end
+endfunction
+
 // Compare the stimulus CRCs with the model helpers
 task automatic check_crc_helpers();
   bit [31:0] crc;
@@ -604,6 +617,7 @@ task automatic test_lossless_headroom();
   int events;
   int frag_max;
   int max_event;
+  int max_length;
   int headroom;
   int reservations[5];
   logic [31:0] value;
@@ -615,11 +629,15 @@ task automatic test_lossless_headroom();
   if (!$value$plusargs("events=%d", events)) events = 120;
   if (!$value$plusargs("latency=%d", accept_latency)) accept_latency = 64;
   if (!$value$plusargs("stall=%d", stall)) stall = 20_000;
-  frag_max = 64;
+  // Scale the share with the buffer, so that the headroom for the accepts in
+  // flight takes the same part of it at every build (64 cells at the full build)
+  frag_max = int'(NumCells) / (NumPorts * 32);
   max_event = frag_max * NumPorts;
+  max_length = frag_max * int'(CellWords) / 2;
   headroom = (accept_latency / 16 + 1 + int'(TrigFifoDepth)) * max_event;
   reservations = '{0, NumCells / 4, NumCells / 2, 3 * NumCells / 4, NumCells};
-  note($sformatf("accept latency %0d, headroom %0d cells", accept_latency, headroom));
+  note($sformatf("accept latency %0d, headroom %0d cells, share %0d cells, fragments of %0d to %0d words",
+                 accept_latency, headroom, frag_max, max_length / 8, max_length));
   cfg_write(RegMode, 32'h0);
   cfg_write(RegHeadroomCells, headroom);
   for (int c = 1; c < NumClasses; c++) begin
@@ -637,7 +655,7 @@ task automatic test_lossless_headroom();
     for (int e = 0; e < events; e++) begin
       bcid  = random_bcid();
       index = add_accept(32'(event_base + e), 0, bcid);
-      plan_event(32'(event_base + e), 0, AllPorts, 64, 512, bcid, index);
+      plan_event(32'(event_base + e), 0, AllPorts, max_length / 8, max_length, bcid, index);
     end
     event_base += events;
     wait_drained();
@@ -689,6 +707,7 @@ task automatic test_throughput();
   if (!$value$plusargs("measure=%d", measure)) measure = 200_000;
   pairs = $test$plusargs("pairs");
   name  = pairs ? "throughput_pairs_tready_duty" : "throughput_tready_duty";
+  if (!FullBuild) note("the input duty target holds for the full build, so the figure is for information");
   note($sformatf(
        "full rate on every port, %s lengths, %0d cycles measured",
        pairs ? "complementary" : "uniform",
@@ -727,7 +746,7 @@ task automatic test_throughput();
   end
   duty_enable = 1'b0;
   duty = real'(duty_ready) / real'(duty_cycles * NumPorts);
-  print_figure(name, duty, "target>=0.98", duty >= 0.98);
+  print_rate_figure(name, duty, "target>=0.98", duty >= 0.98);
 
   // Close every event that some port has started
   top_id = 0;
@@ -1244,9 +1263,9 @@ endtask
 // Every port refused at once by a class sized for one event, then released
 task automatic test_retry_wake();
   localparam int unsigned Share = 8;
-  localparam int unsigned Spare = 64;
   int events;
   int max_event;
+  int spare;
   longint held;
   logic [15:0] all;
   logic [31:0] value;
@@ -1254,11 +1273,15 @@ task automatic test_retry_wake();
   all = 16'(AllPorts);
   if (!$value$plusargs("events=%d", events)) events = 24;
   max_event = int'(Share) * NumPorts;
-  note($sformatf("class 0 holds one event of %0d cells, %0d spare cells shared", max_event, Spare));
+
+  // Keep the shared cells below one event at alpha 8, so that a second event
+  // cannot open while one is held
+  spare = max_event / 2;
+  note($sformatf("class 0 holds one event of %0d cells, %0d spare cells shared", max_event, spare));
   set_class(2, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, 60_000, Share);
   set_class(3, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, 60_000, Share);
   set_class(1, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, 60_000, Share,
-            int'(NumCells) - max_event - int'(Spare));
+            int'(NumCells) - max_event - spare);
   set_class(0, class_ctrl(1, 0, PolicyModulo, 1, 3), AllPorts, 60_000, Share, max_event);
   reg_read(RegStatus, value);
   if (value[StatusCfgInvalid]) tb_fail("configuration reads invalid");
@@ -1295,6 +1318,7 @@ task automatic test_header_rate();
   longint frags_before;
   longint span;
   real rate;
+  real offered;
   tb_frag frag;
 
   if (!$value$plusargs("events=%d", events)) events = 400;
@@ -1324,5 +1348,11 @@ task automatic test_header_rate();
   wait_links_idle();
   span = cycle - first_frag;
   rate = real'(frags_in - frags_before) / real'(span);
-  print_figure("header_rate_per_cycle", rate, "target>=0.98", rate >= 0.98);
+
+  // One accept per 16 cycles brings one header per port, which is one header
+  // per cycle only with 16 ports, so the target is 98% of the headers offered
+  offered = real'(NumPorts) / real'(AcceptDelay);
+  if (offered > 1.0) offered = 1.0;
+  print_figure("header_rate_per_cycle", rate, $sformatf("target>=%0.4f", 0.98 * offered),
+               rate >= 0.98 * offered);
 endtask
