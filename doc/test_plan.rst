@@ -34,11 +34,13 @@ reset state of the outputs while ``rst_ni`` is low and for two edges after.
 
 A figure that the requirements set a target for is printed as a ``FIGURE``
 line with its target, and a miss fails the test. Other figures are printed
-for information.
+for information, and so are the input duty and output rate figures at the
+reduced build (see `Reduced build`_).
 
 You run the top-level tests with ``make test UNIT=tb``, and under Verilator
 with ``make test UNIT=tb SIM=verilator``. Every Verilator run starts each
-register from a random value drawn from the test's seed.
+register from a random value drawn from the test's seed. ``make test
+UNIT=tb_reduced`` runs the same list at the reduced build.
 
 Link models and sweep
 ---------------------
@@ -109,7 +111,8 @@ Invariants
    * - An admitted event never stalls an input for space
      - ``tb/space_no_stall``
      - With every output stalled, 30 admitted events fill the buffer to
-       within 2,048 cells. No input waits more than 64 cycles, and every
+       within 2,048 cells (14 events to within 128 cells at the reduced
+       build). No input waits more than 64 cycles, and every
        fragment ends before any output moves. The next event that does not
        fit is held at its header.
 
@@ -200,7 +203,8 @@ Targets
    * - Throughput: ``tready`` high on at least 98% of 200,000 cycles
      - ``tb/throughput``, ``tb/throughput_pairs``
      - Every port offers data in every cycle with lengths from 64 B to
-       16 KiB. ``tb/throughput`` is listed as a known issue.
+       16 KiB. ``tb/throughput`` is listed as a known issue at the full
+       build.
    * - Latency of at most 24 cycles
      - ``tb/latency``
      - Counted from the transfer of the last trailer to the transfer of the
@@ -221,7 +225,8 @@ Targets
        sends 16 events of 16 fragments of 16 KiB to one destination, and
        a second holds 24 events of 16 fragments of 4 KiB behind four
        stalled outputs, releases them together and sends 8 more, with the
-       sum over the four outputs as its figure. Listed as a known issue.
+       sum over the four outputs as its figure. Listed as a known issue at
+       the full build.
    * - Timeout no earlier than the deadline and at most 300 cycles after it
      - ``tb/timeout_discard``, ``tb/timeout_forward``, ``tb/timeout_long``,
        ``timeout/timeout_commit``
@@ -454,9 +459,15 @@ Registers and BUSY
      - ``tb/cfg_keeps_history``
      - Watermarks, tombstones and newest IDs survive a load.
    * - ``CFG_INVALID``
-     - ``tb/dest_edges``
+     - ``tb/dest_edges``, ``tb/wide_fields``
      - Reservations beyond the buffer admit no event until they are
        reduced.
+   * - Count fields as wide as the full build needs
+     - ``tb/wide_fields``
+     - ``RESERVED_CELLS`` and ``HEADROOM_CELLS`` written as 63,488 and
+       ``HANDLES_XOFF`` as 896, past the cells and handles of either build,
+       with the low 11 bits clear. The configuration reads invalid and
+       refuses a lossy event, and the space and handles causes are set.
    * - Interrupt
      - ``tb/err_queue_full``, ``tb/cfg_drained``, ``csr/csr_all``
      - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, a W1C write
@@ -529,6 +540,58 @@ must be reached for its test to pass, so a run that misses it fails.
 
 ``tb/race`` prints how many of its events completed and how many timed out,
 but it does not require both.
+
+Reduced build
+-------------
+
+The reduced build has 4 ports, 1,024 cells and 64 handles, and
+``tb_reduced`` runs every top-level test on it. The tests take their port
+masks, shares and cell counts from the build parameters, so most of them
+check the same items at either size. The tests below differ at the reduced
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - At the reduced build
+   * - ``tb/throughput``, ``tb/throughput_pairs``
+     - The 98% duty target is set for 16 ports and 32,768 cells, so the duty
+       is printed as an information figure and does not fail the test.
+       Fragments longer than the reset share of 32 cells are truncated.
+       Every event is still checked by the model.
+   * - ``tb/egress_rate``
+     - The output rate figures are printed for information. One output
+       takes 16 events of 4 fragments of 512 words, the reset share, and
+       four outputs take 32 events of 4 fragments of 128 words, which fill
+       the buffer as the 4 KiB fragments do at the full build.
+   * - ``tb/header_rate``
+     - One accept per 16 cycles brings one header per port, which is 0.25
+       headers per cycle with 4 ports. The test requires 98% of the offered
+       rate, so one header per cycle is shown at the full build only.
+   * - ``tb/lossless_headroom``
+     - The share is 8 cells per port (64 at the full build), the fragments
+       are 8 to 64 words, and ``HEADROOM_CELLS`` is 288 cells for the
+       accept latency of 64 cycles. With the full build's share the
+       headroom would exceed the buffer.
+   * - ``tb/space_no_stall``, ``tb/space_cells``
+     - 14 admitted events of 16-cell fragments fill the buffer to within
+       128 cells. The share is doubled from 8 because the stalled outputs
+       may free up to 32 cells, which is one event of 8-cell fragments, and
+       the event beyond the buffer must not fit.
+   * - ``tb/lossy_refuse``
+     - The share is 2 cells (16 at the full build), so about seven events
+       fit under alpha 1/16 at both sizes.
+   * - ``tb/retry_wake``
+     - 16 cells are shared (64 at the full build), half an event, so that
+       no second event can open while one is held.
+   * - ``tb/memory_errors``, ``tb/memory_data_errors``,
+       ``tb/irq_clear_race``, ``tb/irq_clear_race_leak``
+     - The chain links are held in flops rather than in a macro model, and
+       the testbench flips their bits there.
+   * - ``tb/ports16``, ``tb/sweep``
+     - They run on 4 ports, so the sweep covers 1 and 4 ports.
 
 What is not run
 ---------------

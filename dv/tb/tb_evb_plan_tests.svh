@@ -733,6 +733,62 @@ task automatic test_timeout_long();
            timeout_checked == 1 && timeout_late_max <= TimeoutSlack + OpenSlack ? "PASS" : "FAIL");
 endtask
 
+// Count fields written past the buffer and the handles
+// The fields are as wide as the full build needs at every build. Each value
+// has its low 11 bits clear, so a block that kept only the bits its own
+// counts need would see zero.
+task automatic check_wide_fields();
+  localparam logic [31:0] WideCells = 32'hF800;
+  localparam logic [31:0] WideHandles = 32'h380;
+  logic [31:0] value;
+  logic [31:0] lossless_ctrl;
+
+  // Reserve past the buffer, so that a lossy event is refused
+  note($sformatf("RESERVED_CELLS of class 1 at %0d, past the %0d cells", WideCells, NumCells));
+  lossless_ctrl = class_ctrl(1, 0, PolicyModulo, 1);
+  set_class(0, class_ctrl(0, 0, PolicyModulo, 0), AllPorts, 60_000, 4);
+  set_class(1, lossless_ctrl, AllPorts, 60_000, 1, WideCells);
+  set_class(2, lossless_ctrl, 32'h0, 60_000, 1);
+  set_class(3, lossless_ctrl, 32'h0, 60_000, 1);
+  wait_cycles(8);
+  reg_check(RegStatus, "STATUS with a reservation past the buffer");
+  reg_read(RegStatus, value);
+  if (!value[StatusCfgInvalid]) tb_fail($sformatf("STATUS 0x%02h lacks CFG_INVALID", value));
+  plan_event(32'd470, 0, AllPorts, 0, 16, random_bcid());
+  wait_drained();
+  plan_expect_not_sent(32'd470);
+  set_class(1, lossless_ctrl, AllPorts, 60_000, 1, 0);
+
+  // Set the headroom past the buffer, with no release, which holds the space cause
+  note($sformatf("HEADROOM_CELLS at %0d", WideCells));
+  cfg_write(AddrXonCells, 32'hFFFF);
+  cfg_write(RegHeadroomCells, WideCells);
+  wait_cycles(8);
+  reg_read(AddrBusyStatus, value);
+  if (!value[CauseSpace])
+    tb_fail($sformatf("BUSY_STATUS 0x%02h lacks the space cause with HEADROOM_CELLS %0d", value,
+                      WideCells));
+  cfg_write(RegHeadroomCells, HeadroomCellsReset);
+  cfg_write(AddrXonCells, XonCellsReset);
+
+  // Set the handle threshold past the handles, with no release, which holds the handles cause
+  note($sformatf("HANDLES_XOFF at %0d", WideHandles));
+  cfg_write(AddrHandlesXon, 32'h3FF);
+  cfg_write(AddrHandlesXoff, WideHandles);
+  wait_cycles(8);
+  reg_read(AddrBusyStatus, value);
+  if (!value[CauseHandles])
+    tb_fail($sformatf("BUSY_STATUS 0x%02h lacks the handles cause with HANDLES_XOFF %0d", value,
+                      WideHandles));
+  cfg_write(AddrHandlesXoff, HandlesXoffReset);
+  cfg_write(AddrHandlesXon, HandlesXonReset);
+
+  // Send one event with the thresholds restored
+  plan_event(32'd471, 1, AllPorts, 0, 16, random_bcid());
+  wait_drained();
+  plan_expect_sent(32'd471, 1'b0, 16'(AllPorts));
+endtask
+
 // Destination enables, hints to disabled destinations and an invalid configuration
 task automatic test_dest_edges();
   int index;
@@ -743,6 +799,11 @@ task automatic test_dest_edges();
   logic [31:0] value;
   logic [31:0] lossless_ctrl;
   tb_frag frag;
+
+  if ($test$plusargs("wide_fields")) begin
+    check_wide_fields();
+    return;
+  end
 
   // Send with no destination enabled, which means destination 0 alone
   note("DEST_ENABLE zero");
