@@ -464,10 +464,12 @@ Registers and BUSY
        reduced.
    * - Count fields as wide as the full build needs
      - ``tb/wide_fields``
-     - ``RESERVED_CELLS`` and ``HEADROOM_CELLS`` written as 63,488 and
-       ``HANDLES_XOFF`` as 896, past the cells and handles of either build,
-       with the low 11 bits clear. The configuration reads invalid and
-       refuses a lossy event, and the space and handles causes are set.
+     - ``RESERVED_CELLS`` and ``HEADROOM_CELLS`` are written as 63,488 and
+       ``HANDLES_XOFF`` as 896, past the cells and handles of either build
+       and with clear low bits, so that a field cut to the reduced build's
+       count width would read zero. The configuration reads invalid and
+       refuses a lossy event, and with the release levels at their maximum
+       the space and handles causes are set.
    * - Interrupt
      - ``tb/err_queue_full``, ``tb/cfg_drained``, ``csr/csr_all``
      - ``irq_o`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE``, a W1C write

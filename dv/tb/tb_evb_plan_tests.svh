@@ -735,8 +735,8 @@ endtask
 
 // Count fields written past the buffer and the handles
 // The fields are as wide as the full build needs at every build. Each value
-// has its low 11 bits clear, so a block that kept only the bits its own
-// counts need would see zero.
+// has clear the low bits that the reduced build's counts need (11 for cells,
+// 7 for handles), so a block that kept only those bits would see zero.
 task automatic check_wide_fields();
   localparam logic [31:0] WideCells = 32'hF800;
   localparam logic [31:0] WideHandles = 32'h380;

@@ -127,6 +127,7 @@ task automatic test_egress_rate();
   real target;
   real total_rate;
   real total_target;
+
   // Size the fragments by the build: the reset share for one output, and for
   // four outputs a length at which all events fill the buffer (16 KiB and
   // 4 KiB at the full build)
