@@ -266,8 +266,9 @@ Reset
    * - Start from a random initial state
      - ``tb/reset_mid_traffic``, every top-level test under Verilator
      - The simulator randomizes the state of ``evb_top`` in
-       ``tb/reset_mid_traffic``. Several tests fail from a random state under
-       Verilator and are listed.
+       ``tb/reset_mid_traffic``. Under Verilator every register starts from
+       a random value, and every top-level test passes that way at the
+       reduced build.
 
 Backpressure
 ------------
