@@ -510,9 +510,8 @@ have been released after the refusal. The header is then judged again, and
 it can have become late in the meantime. A lossy class drops the whole event,
 and later fragments of the event are dropped as for any refused lossy event.
 
-``OUT_OF_ORDER_OPENS`` counts the out-of-order opens and
-``OUT_OF_ORDER_FULL`` the refused headers, each retry answer included, so
-for a lossless class its value depends on timing. A place is returned to the
+Because ``OUT_OF_ORDER_FULL`` counts each retry answer, its value for a
+lossless class depends on timing. A place is returned to the
 lookup a few cycles after it frees, so an out-of-order open within 16 cycles
 of a place freeing can be refused or opened, and you must accept either.
 
@@ -681,10 +680,10 @@ BUSY
      - Table overflow entries in use above ``CAM_XOFF``.
    * - 3
      - Trigger FIFO full
-     - The four-entry trigger FIFO is full.
+     - The trigger FIFO is full.
    * - 4
      - Error queue full
-     - The error-record queue holds 64 records.
+     - The error-record queue is full.
    * - 5
      - Software force
      - ``CTRL.BUSY_FORCE`` is set.
@@ -897,8 +896,7 @@ Statistics
 ~~~~~~~~~~
 
 Statistics are 32-bit read-only counters that wrap. Reset and
-``CTRL.STATS_CLEAR`` clear them. A clear wins over an increment in the same
-cycle.
+``CTRL.STATS_CLEAR`` clear them.
 
 .. list-table::
    :header-rows: 1
@@ -986,7 +984,7 @@ Error records
 ~~~~~~~~~~~~~
 
 The error queue holds 64 records of four words. A record that finds the queue
-full is lost and counted in ``ERR_RECORDS_LOST``. An event makes at most one
+full is counted in ``ERR_RECORDS_LOST``. An event makes at most one
 record: a timeout record if it timed out, otherwise a truncation record if it
 was truncated by its declared length.
 
@@ -1101,7 +1099,7 @@ Requests that meet
    * - Interrupt cause raised in the same cycle as a write that clears it
      - The cause stays set (see ``IRQ_STATUS``).
    * - Error record arriving while the queue is full
-     - The record is lost and counted.
+     - The record is lost and counted in ``ERR_RECORDS_LOST``.
 
 Reset
 -----
@@ -1112,8 +1110,9 @@ The release of ``rst_ni`` is synchronized inside the block, so these outputs
 stay in their reset state for two more rising edges of ``clk_i`` after
 ``rst_ni`` rises. From the next cycle on the block takes a transfer on every
 port, and a fragment, an accept or an APB access offered in that first cycle
-is accepted. Reset clears every event, cell, statistic and error record, the
-watermarks and the registers. No memory content is relied on across reset.
+is accepted. Reset clears every event, cell, statistic and error record and
+the watermarks, and returns the registers to their reset values. No memory
+content is relied on across reset.
 
 The block has one clock domain, so ``rst_ni`` is its only reset and always
 resets the whole block. A transfer in progress when ``rst_ni`` falls is lost
