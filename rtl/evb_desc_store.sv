@@ -25,43 +25,44 @@ module evb_desc_store
     output desc_t   [NumReaders-1:0] return_o
 );
 
-  localparam int unsigned NumRequesters = NumReaders + 1;
-  localparam int unsigned RequesterW = $clog2(NumRequesters);
+  localparam int unsigned ReaderW = NumReaders > 1 ? $clog2(NumReaders) : 1;
   localparam int unsigned DescW = $bits(desc_t);
   localparam int unsigned ReadLatency = evb_ram_pkg::single_port_latency(1'b0);
 
-  typedef logic [NumRequesters-1:0] requester_mask_t;
+  typedef logic [NumReaders-1:0] reader_mask_t;
 
   typedef struct packed {
     logic  valid;
     port_t bank;
   } return_stage_t;
 
-  // Per-bank arbitration, the port write at index zero
-  requester_mask_t [  NumPorts-1:0]                  request;
-  requester_mask_t [  NumPorts-1:0]                  grant;
-  logic            [  NumPorts-1:0]                  grant_valid;
-  logic            [  NumPorts-1:0][ RequesterW-1:0] grant_index_unused;
-  handle_t         [  NumPorts-1:0]                  ram_addr;
-  logic            [  NumPorts-1:0][      DescW-1:0] ram_rdata;
+  // Per-bank arbitration of the reads
+  reader_mask_t  [  NumPorts-1:0]                  request;
+  reader_mask_t  [  NumPorts-1:0]                  grant;
+  logic          [  NumPorts-1:0]                  grant_valid;
+  logic          [  NumPorts-1:0][    ReaderW-1:0] grant_index_unused;
+  handle_t       [  NumPorts-1:0]                  ram_addr;
+  logic          [  NumPorts-1:0][      DescW-1:0] ram_rdata;
 
   // Returns
-  logic            [NumReaders-1:0]                  fire;
-  return_stage_t   [NumReaders-1:0][ReadLatency-1:0] stage_q;
-  logic            [NumReaders-1:0]                  return_valid_q;
-  desc_t           [NumReaders-1:0]                  return_q;
+  logic          [NumReaders-1:0]                  fire;
+  return_stage_t [NumReaders-1:0][ReadLatency-1:0] stage_q;
+  logic          [NumReaders-1:0]                  return_valid_q;
+  desc_t         [NumReaders-1:0]                  return_q;
 
+  // The port write always takes its bank, so the close of a fragment does not wait on the
+  // output reads. A port writes at most one descriptor per fragment, which leaves its bank
+  // to the reads in at least three cycles of four.
   for (genvar b = 0; b < NumPorts; b++) begin : gen_bank
-    // Collect the requests for this bank
+    // Collect the reads for this bank
     always_comb begin
-      request[b][0] = wr_valid_i[b];
       for (int unsigned r = 0; r < NumReaders; r++) begin
-        request[b][r+1] = rd_valid_i[r] && rd_port_i[r] == port_t'(b);
+        request[b][r] = rd_valid_i[r] && rd_port_i[r] == port_t'(b) && !wr_valid_i[b];
       end
     end
 
     evb_rr_arb #(
-        .Num(NumRequesters)
+        .Num(NumReaders)
     ) u_arb (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -72,11 +73,11 @@ module evb_desc_store
         .gnt_index_o(grant_index_unused[b])
     );
 
-    // Select the address of the granted requester
+    // Select the address of the write or the granted read
     always_comb begin
       ram_addr[b] = wr_handle_i[b];
       for (int unsigned r = 0; r < NumReaders; r++) begin
-        if (grant[b][r+1]) begin
+        if (grant[b][r]) begin
           ram_addr[b] = rd_handle_i[r];
         end
       end
@@ -89,20 +90,20 @@ module evb_desc_store
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (grant_valid[b]),
-        .we_i   (grant[b][0]),
+        .req_i  (wr_valid_i[b] || grant_valid[b]),
+        .we_i   (wr_valid_i[b]),
         .addr_i (ram_addr[b]),
         .wdata_i(wr_i[b]),
         .rdata_o(ram_rdata[b])
     );
 
-    assign wr_ready_o[b] = grant[b][0];
+    assign wr_ready_o[b] = 1'b1;
   end
 
   // Accept a read when its bank grants it
   always_comb begin
     for (int unsigned r = 0; r < NumReaders; r++) begin
-      rd_ready_o[r] = rd_valid_i[r] && grant[rd_port_i[r]][r+1];
+      rd_ready_o[r] = rd_valid_i[r] && grant[rd_port_i[r]][r];
       fire[r]       = rd_valid_i[r] && rd_ready_o[r];
     end
   end
@@ -138,12 +139,7 @@ module evb_desc_store
 
   // Check the handshakes
   for (genvar b = 0; b < NumPorts; b++) begin : gen_write_checks
-    `EVB_ASSERT(WriteHeld,
-                wr_valid_i[b] && !wr_ready_o[b] |=> wr_valid_i[b] && $stable(
-                    wr_handle_i[b]
-                ) && $stable(
-                    wr_i[b]
-                ))
+    `EVB_ASSERT(ReadNeverMeetsWrite, grant_valid[b] |-> !wr_valid_i[b])
   end
   for (genvar r = 0; r < NumReaders; r++) begin : gen_read_checks
     `EVB_ASSERT(ReadHeld,
