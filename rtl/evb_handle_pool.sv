@@ -106,6 +106,12 @@ module evb_handle_pool
   group_index_t pointer_index;
   group_bits_t pointer_above;
   logic pointer_above_any;
+  logic [NumGroups-1:0] from_pointer_mask;
+  logic [NumGroups-1:0] after_pointer_mask;
+  logic [GroupSelectW:0] search_at_pointer;
+  logic [GroupSelectW:0] search_after_pointer;
+  logic [GroupIndexW:0] pointer_lowest;
+  logic [NumGroups-1:0][GroupIndexW:0] group_lowest;
   logic release_group_found;
   group_select_t release_group;
   logic walk_found;
@@ -159,15 +165,12 @@ module evb_handle_pool
     return two;
   endfunction
 
-  // First flagged group at or after the start group, wrapping around
-  // The group count is a power of two, so the sum wraps by itself.
-  function automatic logic [GroupSelectW:0] rotated_group(logic [NumGroups-1:0] groups,
-                                                          group_select_t start);
-    logic [NumGroups-1:0] rotated;
-    logic [GroupSelectW:0] offset;
-    rotated = NumGroups'({groups, groups} >> start);
-    offset = lowest_group(rotated);
-    return {offset[GroupSelectW], group_select_t'(offset[GroupSelectW-1:0] + start)};
+  // First flagged group among those the mask marks, else the first flagged group at all
+  function automatic logic [GroupSelectW:0] first_group_from(logic [NumGroups-1:0] groups,
+                                                             logic [NumGroups-1:0] from_mask);
+    logic [NumGroups-1:0] ahead;
+    ahead = groups & from_mask;
+    return (ahead != '0) ? lowest_group(ahead) : lowest_group(groups);
   endfunction
 
   // Hand out never-used handles first, then recycled ones
@@ -328,20 +331,36 @@ module evb_handle_pool
       ((~group_bits_t'(0) << pointer_index) << 1);
   assign pointer_above_any = pointer_above != '0;
 
+  // Search the group flags from the pointer group and from the group after it, and find the
+  // lowest candidate of every group beside them. The searches read registers alone, so the
+  // live candidates reach the pick through the last selects only.
+  assign from_pointer_mask = {NumGroups{1'b1}} << pointer_group;
+  assign after_pointer_mask = from_pointer_mask << 1;
+  assign search_at_pointer = first_group_from(release_group_any_q, from_pointer_mask);
+  assign search_after_pointer = first_group_from(release_group_any_q, after_pointer_mask);
+  assign pointer_lowest = lowest_in_group(pointer_above);
+
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_group_lowest
+    assign group_lowest[g] = lowest_in_group(release_candidate[g]);
+  end
+
   always_comb begin
     logic [GroupSelectW:0] group_pick;
+    logic [ GroupIndexW:0] index_at_pointer;
+    logic [ GroupIndexW:0] index_after_pointer;
     logic [ GroupIndexW:0] index_pick;
-    group_select_t start;
+    logic                  from_pointer;
 
-    start = pointer_above_any || NumGroups == 1 ? pointer_group : pointer_group + 1'b1;
-    group_pick = rotated_group(release_group_any_q, start);
+    index_at_pointer = group_lowest[search_at_pointer[GroupSelectW-1:0]];
+    if (pointer_above_any && search_at_pointer[GroupSelectW-1:0] == pointer_group) begin
+      index_at_pointer = pointer_lowest;
+    end
+    index_after_pointer = group_lowest[search_after_pointer[GroupSelectW-1:0]];
+    from_pointer = pointer_above_any || NumGroups == 1;
+    group_pick = from_pointer ? search_at_pointer : search_after_pointer;
+    index_pick = from_pointer ? index_at_pointer : index_after_pointer;
     release_group_found = group_pick[GroupSelectW];
     release_group = group_pick[GroupSelectW-1:0];
-    if (pointer_above_any && release_group == pointer_group) begin
-      index_pick = lowest_in_group(pointer_above);
-    end else begin
-      index_pick = lowest_in_group(release_candidate[release_group]);
-    end
     release_found = release_group_found && index_pick[GroupIndexW];
     release_found_handle = group_handle(release_group, index_pick[GroupIndexW-1:0]);
   end
