@@ -258,7 +258,7 @@ module evb_csr_cfg
   // Derivation pipeline and active copy
   port_mask_t [NumClasses-1:0] expected_next;
   frag_cells_t [NumClasses-1:0] share_next;
-  port_mask_t [NumClasses-1:0] expected_next_q;
+  port_count_t [NumClasses-1:0] ports_next_q;
   frag_cells_t [NumClasses-1:0] share_next_q;
   wide_cells_t [NumClasses-1:0] max_event_q;
   logic [NumClasses-1:0] ports_expected_q;
@@ -405,23 +405,26 @@ module evb_csr_cfg
     end
   end
 
-  // Count the ports and take the product in the access phase, so the event
-  // sizes match the shadow in the cycle after a write and a load needs no wait
+  // Count the ports in the setup phase and take the product in the access
+  // phase, so the event sizes match the shadow in the cycle after a write and
+  // a load needs no wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      expected_next_q  <= '1;
+      ports_next_q     <= {NumClasses{port_count_t'(NumPorts)}};
       share_next_q     <= {NumClasses{frag_cells_t'(FragMaxCellsReset)}};
       max_event_q      <= {NumClasses{MaxEventReset}};
       ports_expected_q <= '1;
     end else begin
       if (setup_write_i) begin
-        expected_next_q <= expected_next;
-        share_next_q    <= share_next;
+        for (int unsigned c = 0; c < NumClasses; c++) begin
+          ports_next_q[c] <= count_ports(expected_next[c]);
+        end
+        share_next_q <= share_next;
       end
       if (write_i) begin
         for (int unsigned c = 0; c < NumClasses; c++) begin
-          max_event_q[c]      <= event_cells(share_next_q[c], count_ports(expected_next_q[c]));
-          ports_expected_q[c] <= expected_next_q[c] != '0;
+          max_event_q[c]      <= event_cells(share_next_q[c], ports_next_q[c]);
+          ports_expected_q[c] <= ports_next_q[c] != '0;
         end
       end
     end
