@@ -131,7 +131,10 @@ writes. The address returns to the port two cycles after acceptance, and the
 cell reaches its bank one cycle later. The port keeps the last four addresses
 and queues one link write per cell from the fifth on. Once the last address
 is back and the last link write is queued, it writes its descriptor into its
-own bank of ``evb_frag_store`` and, one cycle later, closes the fragment.
+own bank of ``evb_frag_store`` and, one cycle later, closes the fragment. The
+descriptor write always takes its bank at once. The output and walker reads of
+that bank wait for a cycle in which the port does not write, so the close does
+not depend on the read arbitration.
 
 Event table
 -----------
