@@ -26,6 +26,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+export PRE_FLOORPLAN_TCL = $(EVB_ROOT)/syn/floorplan_hook.tcl
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -36,3 +37,7 @@ export MACRO_PLACE_HALO = 2 2
 # Hold is repaired against estimated wires, and the extracted routes can be
 # faster at the fast corner, so repair hold with a margin.
 export HOLD_SLACK_MARGIN = 20
+
+# Leave out the flow's metrics reports after each stage. They take minutes at
+# this size, and the routed checks report the figures that count.
+export SKIP_REPORT_METRICS = 1

@@ -5,7 +5,30 @@ set clock_period 1666
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk_i]
 
+# Expected clock insertion delay at the registers of the reduced build
+# The reduced build measured about 560 ps from clk_i to the register clock
+# pins at the slow corner after the clock tree was built.
+set clock_insertion 560
+
+# Give the ideal clock the same latency before the clock tree is built, so
+# that placement and synthesis see the port budgets they will have after it.
+# The latency is dropped once the clock is propagated.
+set_clock_latency $clock_insertion [get_clocks clk_i]
+
+# Time the ports against a virtual clock of the neighbouring logic
+# The neighbours are clocked from the same root through a tree balanced to the
+# same insertion delay, so the virtual clock carries it as source latency. A
+# latency without -source would be dropped once the clock tree is built, and
+# the port paths would again start from the ideal edge.
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $clock_insertion [get_clocks clk_io]
+set_clock_uncertainty 50 [get_clocks clk_io]
+
 # Port budgets as shares of the period
+# The neighbours use at most 30% of the period on either side of the port, so
+# the block keeps 70% for its own logic at the slow corner. The shortest path
+# outside is one register's clock-to-output time and a short wire, taken as
+# 5% of the period, and hold is checked against that at both corners.
 set input_delay_max [expr {0.30 * $clock_period}]
 set input_delay_min [expr {0.05 * $clock_period}]
 set output_delay_max [expr {0.30 * $clock_period}]
@@ -13,10 +36,10 @@ set output_delay_min [expr {0.05 * $clock_period}]
 
 # Constrain every input and output
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk_i $data_inputs
-set_input_delay -min $input_delay_min -clock clk_i $data_inputs
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_io $data_inputs
+set_input_delay -min $input_delay_min -clock clk_io $data_inputs
+set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
 
 # The reset is asserted and released with no relation to clk_i. Its release is
 # retimed by the reset synchronizer in the top level, so no path from the port
