@@ -26,12 +26,6 @@ SYNTH_SUMMARY = grep -E "FLOW-04[0-2]" $(1) | cut -c1-200
 # Router under the stock layout flow
 ROUTER_EXE := $(shell command -v laypnr 2>/dev/null)
 
-# Flow variables of the router's own
-# The virtual I/O clock follows the built clock tree at each corner, so the
-# port paths see the neighbours' clock at the fast corner too, where the fixed
-# latency of the constraints is too long.
-ROUTER_FLOW_VARS := PNR_ALIGN_VIRTUAL_CLOCKS=1
-
 # Equivalence checker
 # Arguments: scope (rtl or layout), working folder, synthesis folder, routed
 # netlist, file list, top, build, threads and macro names. EQUIV_WALL_S sets the budget of each
