@@ -111,7 +111,7 @@ PNR_REPORTS := $(PNR_DIR)/reports/asap7/evb_reduced/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
            OPENROAD_EXE=$(ROUTER_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-           NUM_CORES=$(NPROC) $(ROUTER_FLOW_VARS)
+           NUM_CORES=$(NPROC)
 PNR_KEEP := -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 PNR_UNITS_NETLIST := $(PNR_DIR)/synth/$(TOP).units.v
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v

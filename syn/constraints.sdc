@@ -3,7 +3,18 @@
 # Core clock at 600 MHz (ASAP7 library units are picoseconds)
 set clock_period 1666
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk_i]
+
+# Clock uncertainty
+# Setup keeps 50 ps for jitter and for the skew that the ideal clock hides.
+# Hold compares one edge at both registers, so jitter drops out, and the built
+# tree gives the skew. The 10 ps left covers variation along the clock paths.
+# With 50 ps for hold as well, nearly every register of the reduced build
+# missed hold after the clock tree was built, and the hold buffers reached the
+# repair's limit of a fifth of the cells.
+set setup_uncertainty 50
+set hold_uncertainty 10
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_i]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_i]
 
 # Expected clock insertion delay at the registers of the reduced build
 # The reduced build measured about 560 ps from clk_i to the register clock
@@ -22,7 +33,8 @@ set_clock_latency $clock_insertion [get_clocks clk_i]
 # the port paths would again start from the ideal edge.
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_io]
-set_clock_uncertainty 50 [get_clocks clk_io]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_io]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
 
 # Port budgets as shares of the period
 # The neighbours use at most 30% of the period on either side of the port, so
