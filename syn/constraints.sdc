@@ -30,7 +30,10 @@ set_clock_latency $clock_insertion [get_clocks clk_i]
 # The neighbours are clocked from the same root through a tree balanced to the
 # same insertion delay, so the virtual clock carries it as source latency. A
 # latency without -source would be dropped once the clock tree is built, and
-# the port paths would again start from the ideal edge.
+# the port paths would again start from the ideal edge. The value is that of
+# the slow corner. At the fast corner the tree is shorter (about 330 ps), so
+# output hold there is checked against a later edge than the neighbours see,
+# and the outputs get hold buffers for it.
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_io]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_io]
