@@ -39,6 +39,15 @@ set_clock_latency -source $clock_insertion [get_clocks clk_io]
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_io]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
 
+# Repair output hold with 50 ps more uncertainty
+# After routing, the fast-corner clock reached the output registers about
+# 50 ps earlier than the estimate that hold repair worked from. A path between
+# registers sees that shift at both ends, a path to an output only at its
+# start, so outputs failed hold by up to 28 ps without this margin.
+set output_hold_margin 50
+set_clock_uncertainty -hold [expr {$hold_uncertainty + $output_hold_margin}] \
+  -from [get_clocks clk_i] -to [get_clocks clk_io]
+
 # Port budgets as shares of the period
 # The neighbours use at most 30% of the period on either side of the port, so
 # the block keeps 70% for its own logic at the slow corner. The shortest path
