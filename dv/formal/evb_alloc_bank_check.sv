@@ -198,7 +198,9 @@ module evb_alloc_bank_check
 
   // Constrain the inputs as the cell allocator drives them
   `EVB_PROVE_ASSUME(TakeWhenAvailable, !take_i || avail_o)
-  `EVB_PROVE_ASSUME(PushBufferRoom, (push_count_q + push_in_count) <= PushCountW'(PushDepth))
+  if (!LegalFrees) begin : gen_push_room
+    `EVB_PROVE_ASSUME(PushBufferRoom, (push_count_q + push_in_count) <= PushCountW'(PushDepth))
+  end
   `EVB_PROVE_ASSUME(ReinitWhenIdle, !reinit_i || (!take_i && (free_valid_i == '0) &&
                                                   (push_count_q == '0) && !check_valid_q))
 
@@ -294,6 +296,11 @@ module evb_alloc_bank_check
     `EVB_PROVE(FreedRowsDistinct, pushed_distinct)
     `EVB_PROVE(NeverHandOutHeldRow, !(avail_o && owned_q[row_o]))
     `EVB_PROVE(LegalFreeNeverDouble, !double_free_o)
+
+    // Legal frees in flight never outnumber the rows of the bank. This
+    // bounds the push buffer only where a bank has no more rows than it has
+    // places, as in the formal build.
+    `EVB_PROVE(PushBufferRoom, (push_count_q + push_in_count) <= PushCountW'(PushDepth))
   end
 
   `EVB_PROVE_COVER(LazyRowTaken, take_i && (lazy_next_q == RowsPerBank) && (list_count_q != '0))
