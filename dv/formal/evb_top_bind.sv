@@ -2,9 +2,14 @@
 
 bind evb_top evb_top_check #(
 `ifdef EVB_TOP_PART
-    .Part(`EVB_TOP_PART)
+    .Part(`EVB_TOP_PART),
 `else
-    .Part(0)
+    .Part(0),
+`endif
+`ifdef EVB_TOP_ENV
+    .Env(`EVB_TOP_ENV)
+`else
+    .Env(0)
 `endif
 ) u_top_check (
     .clk_i            (clk_i),
@@ -61,6 +66,7 @@ bind evb_top evb_top_check #(
     .desc_rd_handle_i (desc_rd_handle),
     .desc_rd_ready_i  (desc_rd_ready),
     .done_valid_i     (done_valid),
+    .done_i           (done),
     .egress_idle_i    (egress_idle),
     .evt_tvalid_o     (evt_tvalid_o),
     .evt_tready_i     (evt_tready_i)

@@ -9,7 +9,14 @@ module evb_top_check
     // space (3), ID order (4) or the emission bound (5)
     parameter int unsigned Part = 0,
     // Cycles from the completion of an event to its first beat out
-    parameter int unsigned EmitBound = 24
+    parameter int unsigned EmitBound = 24,
+    // Environment of a proof: free register accesses (0), no register
+    // accesses (1), or no register accesses with the configuration cut to a
+    // free constant by the job (2)
+    parameter int unsigned Env = 0,
+    // Longest class timeout and fragment share under environment 2
+    parameter int unsigned TimeoutMax = 12,
+    parameter int unsigned FragCellsMax = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -76,7 +83,8 @@ module evb_top_check
     input port_t      [NumDests-1:0] desc_rd_port_i,
     input handle_t    [NumDests-1:0] desc_rd_handle_i,
     input logic       [NumDests-1:0] desc_rd_ready_i,
-    input logic       [NumDests-1:0] done_valid_i,
+    input logic         [NumDests-1:0] done_valid_i,
+    input egress_done_t [NumDests-1:0] done_i,
     input logic       [NumDests-1:0] egress_idle_i,
     input logic       [NumDests-1:0] evt_tvalid_o,
     input logic       [NumDests-1:0] evt_tready_i
@@ -194,6 +202,7 @@ module evb_top_check
   logic in_close_ok;
   logic sent_once_ok;
   logic recorded_once_ok;
+  logic out_at_done_ok;
 
   always_comb begin
     committing = '0;
@@ -261,6 +270,18 @@ module evb_top_check
                 frag_d[h][p] = FragOut;
               end
             end
+          end
+        end
+      end
+    end
+
+    // An output reports an event done only after reading every fragment
+    out_at_done_ok = 1'b1;
+    for (int unsigned d = 0; d < NumDests; d++) begin
+      if (done_valid_i[d] && tracked_q[done_i[d].handle]) begin
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          if (frag_q[done_i[d].handle][p] inside {FragStored, FragRaced, FragOwed}) begin
+            out_at_done_ok = 1'b0;
           end
         end
       end
@@ -356,9 +377,55 @@ module evb_top_check
   // Completion to emission
   // ----------------------------------------------------------------------
 
+  // Note the event ID of each fragment and the age of the last trailer that
+  // each port took. The age is 0 in the cycle after the transfer.
+  localparam age_t AgeMax = age_t'(EmitBound + 1);
+
+  logic [NumPorts-1:0][1:0] word_q;
+  event_id_t [NumPorts-1:0] frag_id_q;
+  event_id_t [NumPorts-1:0] trailer_id_q;
+  logic [NumPorts-1:0] trailer_seen_q;
+  age_t [NumPorts-1:0] trailer_age_q;
+  port_mask_t word_taken;
+
+  assign word_taken = frag_tvalid_i & frag_tready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q         <= '0;
+      frag_id_q      <= '0;
+      trailer_id_q   <= '0;
+      trailer_seen_q <= '0;
+      trailer_age_q  <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (trailer_age_q[p] < AgeMax) begin
+          trailer_age_q[p] <= trailer_age_q[p] + 1'b1;
+        end
+        if (word_taken[p]) begin
+          if (frag_tlast_i[p]) begin
+            word_q[p]         <= '0;
+            trailer_id_q[p]   <= frag_id_q[p];
+            trailer_seen_q[p] <= 1'b1;
+            trailer_age_q[p]  <= '0;
+          end else begin
+            if (word_q[p] == 2'd1) begin
+              frag_id_q[p] <= frag_tdata_i[p];
+            end
+            if (word_q[p] != 2'd2) begin
+              word_q[p] <= word_q[p] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Follow one completed event whose outputs are idle and ready, from the
-  // rise of its complete flag to its first beat. The age counts from the
-  // cycle after the rise, so a beat in the cycle EmitBound after it passes.
+  // last trailer of its ID to its first beat. The age counts from the cycle
+  // after the trailer, so a beat in the cycle EmitBound after it passes. An
+  // event with no trailer of its ID on record counts from the rise of its
+  // complete flag.
   logic [NumHandles-1:0] complete_q;
   logic [NumHandles-1:0] rising;
   wait_count_t waiting_q;
@@ -370,6 +437,7 @@ module evb_top_check
   age_t watch_age_q;
   logic arm;
   handle_t arm_handle;
+  age_t arm_age;
   logic watch_lost;
   logic watch_take;
   dest_t watch_take_dest;
@@ -388,6 +456,18 @@ module evb_top_check
     end
     arm = arm && !watch_q && (waiting_q == '0) && (egress_idle_i == '1) && (evt_tready_i == '1) &&
         ($countones(rising) == 1);
+
+    // Start from the most recent trailer of the event
+    arm_age = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (trailer_seen_q[p] && (trailer_id_q[p] == id_q[arm_handle]) &&
+          ((arm_age == '0) || (trailer_age_q[p] + 1'b1 < arm_age))) begin
+        arm_age = trailer_age_q[p] + 1'b1;
+      end
+    end
+    if (arm_age > age_t'(EmitBound)) begin
+      arm_age = age_t'(EmitBound);
+    end
   end
 
   always_comb begin
@@ -439,7 +519,7 @@ module evb_top_check
         watch_q        <= 1'b1;
         watch_taken_q  <= 1'b0;
         watch_handle_q <= arm_handle;
-        watch_age_q    <= '0;
+        watch_age_q    <= arm_age;
       end else if (watch_q) begin
         if (watch_lost || (watch_take && evt_tvalid_o[watch_take_dest]) ||
             (watch_taken_q && evt_tvalid_o[watch_dest_q])) begin
@@ -524,6 +604,55 @@ module evb_top_check
       end
     end
   end
+
+  // Keep the registers untouched, so the configuration stays as it is from
+  // reset on and no run start or load happens
+  if (Env != 0) begin : gen_no_access
+    always_comb begin
+      assume (!psel_i);
+    end
+  end
+
+  // Constrain a configuration that the job cuts to a free constant to the
+  // values a load gives: the derived fields follow the shadow fields, and the
+  // reservations fit the buffer
+  if (Env == 2) begin : gen_free_cfg
+    localparam int unsigned WideW = CellCountW + PortCountW + FragCellsW + 2;
+    typedef logic [WideW-1:0] wide_t;
+
+    wide_t [NumClasses-1:0] max_event;
+    wide_t [NumClasses-1:0] effective;
+    wide_t total;
+    logic [NumClasses-1:0] class_ok;
+    logic [2:0] dest_count;
+
+    always_comb begin
+      total = '0;
+      dest_count = '0;
+      for (int unsigned d = 0; d < NumDests; d++) begin
+        dest_count = dest_count + 3'(cfg_i.dest_enable[d]);
+      end
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        max_event[c] = wide_t'(cfg_i.cls[c].frag_max_cells) *
+            wide_t'($countones(cfg_i.cls[c].expected_enabled));
+        effective[c] = wide_t'(cfg_i.cls[c].reserved_cells);
+        if (cfg_i.cls[c].lossless && (cfg_i.cls[c].expected_enabled != '0) &&
+            (max_event[c] > effective[c])) begin
+          effective[c] = max_event[c];
+        end
+        total = total + effective[c];
+        class_ok[c] =
+            (cfg_i.cls[c].expected_enabled == (cfg_i.cls[c].expected & cfg_i.port_enable)) &&
+            (wide_t'(cfg_i.cls[c].max_event_cells) == max_event[c]) &&
+            (wide_t'(cfg_i.cls[c].effective_reserved) == effective[c]) &&
+            (cfg_i.cls[c].timeout != '0) && (cfg_i.cls[c].timeout <= timeout_t'(TimeoutMax)) &&
+            (cfg_i.cls[c].frag_max_cells != '0) &&
+            (cfg_i.cls[c].frag_max_cells <= frag_cells_t'(FragCellsMax));
+      end
+      assume ((class_ok == '1) && (cfg_i.dest_enable != '0) && (cfg_i.num_dests == dest_count) &&
+              !cfg_i.invalid && (total <= wide_t'(NumCells)));
+    end
+  end
 `endif
 
   // ----------------------------------------------------------------------
@@ -545,6 +674,7 @@ module evb_top_check
     `EVB_PROVE(FragmentSentOnce, sent_once_ok)
     `EVB_PROVE(FragmentRecordedOnce, recorded_once_ok)
     `EVB_PROVE(FragmentsOutBeforeReuse, reuse_ok)
+    `EVB_PROVE(FragmentsOutAtDone, out_at_done_ok)
   end
 
   if (Part == 0 || Part == 3) begin : gen_space
@@ -562,6 +692,8 @@ module evb_top_check
   end
 
   // Reach the paths that the checks follow
+  `EVB_PROVE_COVER(CoverEventOpened, open_valid_i)
+  `EVB_PROVE_COVER(CoverFragmentEnded, close_valid_i != '0)
   `EVB_PROVE_COVER(CoverCellFreed, free_valid_i != '0)
   `EVB_PROVE_COVER(CoverFragmentSent, desc_rd_valid_i != '0)
   `EVB_PROVE_COVER(CoverEventTaken, taking != '0)

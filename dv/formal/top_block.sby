@@ -3,11 +3,12 @@ mode bmc
 depth 64
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -DEVB_BUILD_FORMAL -I rtl -I formal -y rtl -y formal --libext .sv --top evb_top rtl/evb_top.sv formal/evb_top_bind.sv
+read_slang -DSYNTHESIS -DFORMAL -DEVB_BUILD_FORMAL -DEVB_TOP_PART=0 -DEVB_TOP_ENV=1 -I rtl -I formal -y rtl -y formal --libext .sv --top evb_top rtl/evb_top.sv formal/evb_top_bind.sv
 prep -top evb_top
+script formal/top_abstract.ys
 
 [files]
 rtl rtl
