@@ -194,8 +194,10 @@ clean:
 
 # Formal proofs
 # CI runs the jobs listed in dv/formal/ci_proofs.txt, one name a line.
-# formal-all runs every job in dv/formal, the long ones included.
+# formal-all runs every job in dv/formal, the long ones included, with a
+# longer limit per job, because the block jobs take minutes to build.
 FORMAL_LIST := dv/formal/ci_proofs.txt
+FORMAL_ALL_TIMEOUT ?= 3600
 
 formal:
 	@proofs=$$(sed -e 's/#.*//' $(FORMAL_LIST) 2> /dev/null | xargs); \
@@ -204,7 +206,7 @@ formal:
 	bash dv/formal/run.sh $$proofs
 
 formal-all:
-	bash dv/formal/run.sh
+	FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-$(FORMAL_ALL_TIMEOUT)} bash dv/formal/run.sh
 
 mutants:
 	MUTANT_JOBS=$(NPROC) bash dv/mutants/run.sh
