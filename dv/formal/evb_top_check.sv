@@ -692,11 +692,14 @@ module evb_top_check
   end
 
   // Reach the paths that the checks follow
+  `EVB_PROVE_COVER(CoverHeaderTaken, hdr_valid_i && hdr_ready_i)
   `EVB_PROVE_COVER(CoverEventOpened, open_valid_i)
   `EVB_PROVE_COVER(CoverFragmentEnded, close_valid_i != '0)
+`ifndef EVB_TOP_SHALLOW_COVERS
   `EVB_PROVE_COVER(CoverCellFreed, free_valid_i != '0)
   `EVB_PROVE_COVER(CoverFragmentSent, desc_rd_valid_i != '0)
   `EVB_PROVE_COVER(CoverEventTaken, taking != '0)
   `EVB_PROVE_COVER(CoverWatchTaken, watch_q && watch_taken_q)
+`endif
 
 endmodule
