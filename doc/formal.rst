@@ -8,7 +8,8 @@ in 8 banks of 4, and 8 handles. Each proof is a SymbiYosys job in
 job. Each fails if any of its proofs fails,
 ends undecided or cannot run. The jobs run in parallel, ``FORMAL_JOBS`` at a
 time (half the cores by default), each with a limit of ``FORMAL_TIMEOUT``
-seconds (300 by default), and write their results below ``$(BUILD)/formal``.
+seconds (300 by default, and 3,600 in ``make formal-all``), and write their
+results below ``$(BUILD)/formal``.
 You can run single jobs by name, for example
 ``bash dv/formal/run.sh sched_order sched_bound``.
 
@@ -58,8 +59,9 @@ The checker reads the nets between the units and, for the cells in flight,
 the pending total of the cell allocator. It keeps its own record of every
 cell, every handle and every fragment of a lossless event, so the formal
 build and the full build use the same code. Its ``Part`` parameter, set by
-``EVB_TOP_PART``, selects one property. A job that sets nothing checks all
-five.
+``EVB_TOP_PART``, selects one property, and 0 checks all five. The ``Env``
+parameter, set by ``EVB_TOP_ENV``, selects the environment of a proof (see
+`Environment of the block jobs`_).
 
 .. list-table::
    :header-rows: 1
@@ -78,14 +80,16 @@ five.
        The leak check runs only while the allocator is idle.
    * - Fragments
      - ``FragmentEndsOnce``, ``FragmentInItsClose``, ``FragmentSentOnce``,
-       ``FragmentRecordedOnce``, ``FragmentsOutBeforeReuse``
+       ``FragmentRecordedOnce``, ``FragmentsOutAtDone``,
+       ``FragmentsOutBeforeReuse``
      - A fragment of a lossless event that ends while its event is open ends
        once, is in the received mask of the close record, and leaves exactly
        once: its descriptor is read once by the output that sends the event,
-       or it is named in the error record of the discarded event. A handle
-       is not opened again while a fragment of its last event has not left.
-       A fragment that ends in the cycle of the commit may fall on either
-       side, as the interface specification allows.
+       or it is named in the error record of the discarded event. An output
+       reports an event done only after reading every fragment of it, and a
+       handle is not opened again while a fragment of its last event has not
+       left. A fragment that ends in the cycle of the commit may fall on
+       either side, as the interface specification allows.
    * - Space
      - ``NoStallForSpace``
      - While a port offers a cell of an accepted fragment, the buffer has a
@@ -99,17 +103,69 @@ five.
        the class's watermark.
    * - Emission bound
      - ``EmitWithinBound``
-     - An event of a completion-ordered class that completes while every
-       output is idle and nothing else is closed and waiting sends its first
-       beat no later than 24 cycles after its complete flag rises, as long
-       as every ``tready`` stays high and no other event closes meanwhile.
+     - An event of a completion-ordered class whose complete flag rises
+       while every output is idle and nothing else is closed and waiting
+       sends its first beat no later than 24 cycles after the transfer of the
+       last trailer that carried its ID, as long as every ``tready`` stays
+       high and no other event closes meanwhile. An event with no trailer of
+       its ID on record counts from the rise of its complete flag.
 
-The proof of ``evb_top`` starts in reset and constrains only its inputs:
-every stream source holds ``tvalid`` and its data until the transfer, and
-the APB master keeps to the setup and access phases. Fragments, accepts,
-register writes (the configuration included), run starts, resets and
-``tready`` of the outputs are otherwise free. The configuration is therefore
-set by register writes in the trace, as software sets it.
+Environment of the block jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block job starts in reset. Every stream source holds ``tvalid`` and its
+data until the transfer, and the APB master keeps to the setup and access
+phases. Fragments, accepts, resets and ``tready`` of the outputs are
+otherwise free. The jobs also make no register access, so that no run start,
+reload or rejected write happens, and hold one configuration from reset on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Env
+     - Configuration
+     - Left out
+   * - 0
+     - Set by register writes in the trace. No job uses it, because the
+       writes alone take most of the depth.
+     - nothing
+   * - 1
+     - The reset values: every port, class and destination enabled,
+       data-driven mode, every class lossless and completion-ordered, modulo
+       policy, one cell per fragment and a timeout of 60,000 cycles.
+     - ID-ordered and lossy classes, trigger-driven mode, fragments of more
+       than one cell, and every timeout (so no discard and no error record
+       within the depth)
+   * - 2
+     - A free constant that the job cuts in (``top_free_cfg.ys``). The
+       checker constrains it to the values a load gives: the derived fields
+       follow the register fields, the reservations fit the buffer and the
+       configuration is valid. Each class timeout is 1 to 12 cycles and each
+       fragment share 1 or 2 cells.
+     - timeouts of 13 cycles or more and fragments of more than two cells
+
+Note that the timeouts of environment 2 lie below the specified minimum of
+600 cycles. The RTL takes any value of the field, and only a short timeout
+falls inside the depth.
+
+The payload is cut out of both jobs by ``top_abstract.ys``. The RAMs of the
+buffer banks return free data, and the output data and keep, the register
+read data, the interrupt and the BUSY pins are no longer outputs of the
+model, so the payload, ECC and CRC logic and the statistics that fed only
+them are removed. No property reads the payload. The only control that
+depends on the returned cell data is the ECC error flag of a read, which
+becomes free, so the cut can only add behaviour. The links of the cell chains
+are kept, since they live in the fragment store. The model shrinks from about 75,000
+register bits and 18,000 bits of buffer RAM to about 20,000 register bits.
+The job ``top_reach`` shows that environment 2 leaves traffic possible. Its
+covers reach a header taken by the ID lane in cycle 7, an open in cycle 16
+and the end of a fragment in cycle 17. The deeper covers (a cell freed, a
+descriptor read, an event taken) lie beyond the depth that the block jobs
+reach, and ``EVB_TOP_SHALLOW_COVERS`` leaves them out of that job.
+
+Paths the properties need
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The properties need long traces. A bounded check of ``evb_top`` with the
 first output beat as its target, run outside the jobs, found that the first
@@ -131,7 +187,7 @@ the design, not measured:
        of its bank (32 cells)
      - about 60
    * - Fragments
-     - an event sent and its handle opened again
+     - an event sent and reported done, or its handle opened again
      - about 45
    * - Space
      - every cell held by admitted events with one more fragment waiting
@@ -141,10 +197,12 @@ the design, not measured:
        second 16 cycles after its close
      - about 55
    * - Emission bound
-     - a completion followed by 25 cycles without a beat
+     - the last trailer of an event followed by 25 cycles without a beat
      - about 45
 
-The job ``top_block`` checks all five to 64 cycles, which covers these paths.
+The jobs ``top_block`` (environment 1) and ``top_block_free`` (environment
+2) check all five properties to 64 cycles, which covers these paths. Neither
+reaches that depth within its limit (see `Proofs`_).
 
 Proofs
 ------
@@ -162,7 +220,10 @@ every reachable state.
 The jobs that finish within about five minutes are listed in
 ``dv/formal/ci_proofs.txt`` and run in CI. The others run only in
 ``make formal-all``. Of the jobs for the block properties, ``write_steer_takes``
-is in that list and ``top_block`` is not.
+and ``alloc_bank_owner`` are in that list, and ``top_block``,
+``top_block_free`` and ``top_reach`` are not. The block jobs end undecided
+after an hour, and ``top_reach`` needs about 45 minutes, of which 10 to 15
+go to building the model.
 
 .. list-table::
    :header-rows: 1
@@ -192,12 +253,13 @@ is in that list and ``top_block`` is not.
      - pass
      - 782 s [3]_
    * - With legal frees: a row is never handed out while its user holds it,
-       and a legal free is never flagged as a double free.
+       a legal free is never flagged as a double free, and the frees that
+       reach the bank fit its push buffer.
      - ``evb_alloc_bank``, prefetch depth of 2 (``alloc_bank_owner``)
      - k-induction (smtbmc, Yices)
      - induction, k = 6
      - pass
-     - 45 s
+     - 16 s [4]_
    * - Each of the free, allocated and pending totals equals the sum of the
        bank counts two cycles earlier. The sum is followed as a chain of
        running sums that adds one bank at a time, and each bank count follows
@@ -323,18 +385,35 @@ is in that list and ``top_block`` is not.
      - unbounded
      - pass
      - 46 s [3]_
-   * - The five block properties (`Block properties`_): cells, fragments,
-       space, ID order and the emission bound.
+   * - The five block properties (`Block properties`_) in environment 1
+       (reset configuration), payload cut.
      - ``evb_top`` (``top_block``)
-     - BMC
+     - BMC (smtbmc, Yices)
      - 64 cycles
-     - undecided [1]_
-     - over 4,500 s [3]_
+     - undecided [1]_, no counterexample in 26 cycles
+     - limit of 4,800 s, 3,800 s in the solver [4]_
+   * - The same in environment 2 (free constant configuration, short
+       timeouts), payload cut.
+     - ``evb_top`` (``top_block_free``)
+     - BMC (``abc bmc3``)
+     - 64 cycles
+     - undecided [1]_, no counterexample in 27 cycles
+     - limit of 3,600 s, 2,129 s in the solver [4]_
+   * - Environment 2 leaves traffic possible: an event opens and a fragment
+       ends (``CoverEventOpened``, ``CoverFragmentEnded``).
+     - ``evb_top`` (``top_reach``)
+     - cover (smtbmc, Yices)
+     - 16 cycles
+     - pass (an accepted header in cycle 7, an open in cycle 16, a
+       fragment end in cycle 17)
+     - 2,588 s [4]_
 
 .. [1] The solver neither proved nor refuted the property within the limit.
 .. [2] From the second run, with a limit of 900 seconds.
 .. [3] From a run with two jobs at a time (``FORMAL_JOBS=2``) on the same
    shared machine, at a load average of about 50.
+.. [4] From a run of three jobs at a time on the same shared machine, at a
+   load average of 50 to 75.
 
 The offer interval of 6 cycles covers the way of a close into its queue (3
 cycles), up to two refills of the round robin when the class owes bytes, and
@@ -373,7 +452,11 @@ Neither job finished within its limit of 1,200 seconds on the shared
 machine. ``sched_order`` found no counterexample in the first 9 cycles,
 which end one cycle before the first take that it needs, and
 ``sched_queue_order`` none in the first 2 cycles, before any queue offers
-both a linked event and an entry. So the order of out-of-order opens rests
+both a linked event and an entry. A second run of each with Yices in place
+of ``abc bmc3`` did no better. ``sched_order`` checked 10 cycles in 76
+seconds and did not finish the 11th in 30 minutes, and ``sched_queue_order``
+checked 3 cycles in 46 seconds and did not finish the 4th in the rest of a
+40-minute limit. So the order of out-of-order opens rests
 on simulation: the same checkers run as assertions in the scheduler tests,
 whose model checks every take against the events of its queue
 (``sched/sched_ooo_ahead``, ``sched/sched_ooo_timeout``,
@@ -386,103 +469,120 @@ Block properties and unit proofs
 
 A block property that is split over the units holds only if every
 assumption of a unit proof is proved as an assertion of the unit that drives
-the input. The table gives, for each block property, the assertions it rests
-on, the unit that owns each, and the job that proves it. The assumptions of a
-unit job are listed in `Assumptions`_.
+the input. The table gives, for each block property, the unit proofs it rests
+on, each assumption of those proofs and the proof that discharges it. The
+block jobs ``top_block`` and ``top_block_free`` are bounded and ended
+undecided (see `Proofs`_), so an assumption that only they discharge is not
+discharged. The assumptions are stated in full in `Assumptions`_.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 20 22
+   :widths: 14 22 30 34
 
    * - Block property
-     - Assertion it rests on
-     - Unit
-     - Job and result
+     - Unit proof
+     - Assumption
+     - Discharged by
    * - Cells
-     - Every row of a bank is in exactly one place, and the counts total the
-       rows of the bank, for any frees.
-     - ``evb_alloc_bank``
-     - ``alloc_bank_rows`` and ``alloc_bank_lazy`` pass
+     - ``alloc_bank_rows``, ``alloc_bank_lazy`` (pass)
+     - A take only while a row is available
+     - ``TakeOnlyAvailable`` of ``evb_write_steer``, ``write_steer_takes``
+       (pass)
    * -
-     - A row is never handed out while its user holds it.
-     - ``evb_alloc_bank``
-     - ``alloc_bank_owner`` pass
+     -
+     - Frees that reach a bank fit its push buffer
+     - ``PushBufferRoom`` of ``evb_alloc_bank`` under legal frees,
+       ``alloc_bank_owner`` (pass), which rests on the legal frees below
    * -
-     - The free, allocated and pending totals follow the banks and total
-       the cells of the buffer.
-     - ``evb_cell_alloc``
+     -
+     - A reinit only while the bank is idle
+     - ``LeakCheckWhileIdle`` of ``evb_top``, block jobs (undecided)
+   * -
+     - ``alloc_bank_owner`` (pass)
+     - The user frees only rows it holds, each once
+     - ``CellFreedOnlyWhenHeld`` of ``evb_top``, block jobs (undecided)
+   * -
+     -
+     - Row placement and list reads
+     - ``alloc_bank_rows`` (pass)
+   * -
      - ``cell_alloc_free``, ``cell_alloc_alloc``, ``cell_alloc_pending``,
-       ``cell_alloc_sum`` pass
+       ``cell_alloc_sum`` (pass)
+     - A take only from a bank with a prefetched row, at most two per cycle
+     - ``TakeOnlyAvailable`` and ``TakeAtMostTwo``, ``write_steer_takes``
+       (pass)
    * -
-     - A take names only a bank with a prefetched row
-       (``TakeOnlyAvailable``), at most two per cycle (``TakeAtMostTwo``).
-       Assumed by the bank and the cell total proofs.
-     - ``evb_write_steer``
-     - ``write_steer_takes`` pass
+     -
+     - The leak check only while the allocator is idle
+     - ``LeakCheckWhileIdle`` of ``evb_top``, block jobs (undecided)
    * -
-     - A user frees only cells it holds, each once (``CellFreedOnlyWhenHeld``).
-       Assumed by ``alloc_bank_owner``.
-     - ``evb_top``
-     - ``top_block`` undecided
+     -
+     - The count contract of each bank
+     - ``alloc_bank_rows`` (pass)
    * -
-     - The leak check, and so the reinit of the banks, runs only while the
-       allocator is idle (``LeakCheckWhileIdle``). Assumed by the bank and
-       the cell total proofs.
-     - ``evb_top``
-     - ``top_block`` undecided
-   * -
-     - Frees that reach a bank fit its push buffer. Assumed by the bank
-       proofs.
-     - ``evb_cell_alloc``
+     - ``write_steer_takes`` (pass)
      - none
+     -
    * - Fragments
-     - ``FragmentEndsOnce``, ``FragmentInItsClose``, ``FragmentSentOnce``,
-       ``FragmentRecordedOnce``, ``FragmentsOutBeforeReuse``. Not split.
-     - ``evb_top``
-     - ``top_block`` undecided
+     - none, not split
+     -
+     - block jobs (undecided)
    * - Space
-     - ``NoStallForSpace``. Not split.
-     - ``evb_top``
-     - ``top_block`` undecided
+     - none, not split
+     -
+     - block jobs (undecided)
    * - ID order
-     - ``IdOrderPerDest``
-     - ``evb_top``
-     - ``top_block`` undecided
+     - ``sched_order`` (undecided)
+     - An open names a handle that the scheduler does not hold
+     - ``handle_pool_owner`` (pass, bounded at 18 cycles)
    * -
-     - No event is taken while an older event of its class and destination
-       waits, out-of-order opens included, for one class on one destination.
-     - ``evb_sched``
-     - ``sched_order`` undecided
+     -
+     - Opens of an ID-ordered class come in ascending order, and the rules
+       for out-of-order opens
+     - none (``evb_id_lane`` has no proof)
    * -
-     - Every ID-ordered queue offers its oldest event and dispatches in
-       ascending ID order.
-     - ``evb_sched_queues``
-     - ``sched_queue_order`` undecided
+     -
+     - Every ID lies in the window of 32 values around 2^32
+     - a restriction of the proof, not discharged
+   * -
+     -
+     - A close names a held, open handle once, at least 3 cycles after its
+       open, and the two slots name different handles
+     - ``timeout_mixed`` in part (a commit closes only an open handle, once),
+       bounded at 13 cycles. The close delay is not proved.
+   * -
+     -
+     - A done names the oldest event its destination has taken
+     - none (``evb_egress`` has no proof)
+   * -
+     -
+     - A pick of the round robin names a ready class of a free destination
+     - ``drr_pick`` (pass)
+   * -
+     - ``sched_queue_order`` (undecided)
+     - Appends, fills, closes and pops as ``evb_sched`` drives them
+     - none (``evb_sched`` has no proof of its queue inputs)
    * - Emission bound
-     - ``EmitWithinBound``
-     - ``evb_top``
-     - ``top_block`` undecided
+     - ``sched_idle`` (pass)
+     - As for ``sched_order``, and a commit of the close
+     - as above
    * -
-     - A completion-ordered close at an idle destination is offered 2 cycles
-       after the close.
-     - ``evb_sched``
-     - ``sched_idle`` pass
-   * -
+     - none
      - A complete handle is committed and its close record sent within a
-       fixed number of cycles.
-     - ``evb_timeout``, ``evb_table_close``
-     - none
+       fixed number of cycles
+     - none (``evb_timeout`` and ``evb_table_close``)
    * -
-     - An output takes an offer while idle and sends the event header beat
-       in the next cycle.
-     - ``evb_egress``
      - none
+     - An idle output takes an offer and sends the event header beat within a
+       fixed number of cycles
+     - none (``evb_egress``)
 
-The unit proofs cover the cells property only in part. Its two assumptions
-that come from ``evb_top`` rest on the bounded block job, and the push buffer
-assumption is not proved, so the cell property is not proved at any depth
-beyond that of ``top_block``. The other four properties are not split into
-unit proofs that close: each rests on ``top_block`` alone.
+So no block property is proved by the unit proofs. The cells property comes
+closest: every unit assumption is discharged by a unit proof except the legal
+frees and the idle leak check, which only the bounded block jobs check. Note
+that the push buffer bound holds only where a bank has no more rows than its
+push buffer has places, as in the formal build (4 rows, 8 places), and not in
+the full build.
 
 Assumptions
 -----------
@@ -562,21 +662,22 @@ The following properties are checked in simulation only, or not at all:
   accepted after the commit were not proved. Handle ownership is proved for
   the handle pool alone, to a bounded depth, and PDR did not finish the
   unbounded proof within five minutes.
-* The five block properties on ``evb_top``. The BMC of ``top_block``
-  reached 27 cycles without a counterexample within 4,500 seconds, in a run
-  made before the out-of-order opens were added to the ID lane and the
-  scheduler. That is short of the paths that `Block properties`_ lists, so
-  the job ends undecided and fails ``make formal``. Building its proof model alone took
-  15 minutes on the shared machine, and each cycle from the 20th on took
-  several minutes more. With the default limit of 300 seconds the job ends
-  before its model is built. The unit proofs do not close the chain for any
-  of the five (see `Block properties and unit proofs`_). The same checks
-  hold as concurrent assertions in the top-level tests.
+* The five block properties on ``evb_top``. ``top_block`` (environment 1,
+  Yices) found no counterexample in the first 26 cycles within
+  its limit of 4,800 seconds, and ``top_block_free`` (environment 2, ``abc bmc3``) none in the
+  first 27 cycles within its limit of 3,600 seconds. Both are short of the paths in
+  `Paths the properties need`_, so the jobs end undecided and fail
+  ``make formal-all``. Building the model of a block job takes 10 to 15
+  minutes on the shared machine before the solver starts. The unit proofs do
+  not close the chain for any of the five (see `Block properties and unit
+  proofs`_). The same checks hold as concurrent assertions in the top-level
+  tests.
 * The records and handle returns of the scheduler (``sched_records``),
   which passed before the out-of-order set and the close delay were added,
   and ended undecided within 900 seconds in the last run.
 * ID order per destination with out-of-order opens (``sched_order`` and
   ``sched_queue_order``), which ended undecided as described in `Proofs`_.
+  A second run of both with Yices did not get further (see `Proofs`_).
   Even when it finishes, ``sched_order`` covers one queue only, and the
   queues that share the set are covered by ``sched_queue_order``.
 * The lazy-initialization bank proof (``alloc_bank_lazy``) and the expiry
@@ -585,6 +686,23 @@ The following properties are checked in simulation only, or not at all:
   way within that limit.
 * The scheduler bound for an event that waits behind events of other classes,
   which depends on the round-robin quanta and the event sizes.
+
+The block checks are also weaker than the requirements in places:
+
+* Space is checked as a free or returning cell whenever a port offers a cell
+  of an accepted fragment. It does not show that ``tready`` of the port stays
+  high, and a port may wait while its cells return to the free lists.
+* Every accepted lossless fragment must leave at most once, be read before
+  its event is reported done, and be out before its handle opens again. A
+  fragment of an event that never finishes and whose handle is never used
+  again is not flagged, because that needs a liveness check.
+* The emission bound is armed only while all four outputs are idle and no
+  other event is closed and waiting, and it is dropped when any ``tready``
+  falls or another event closes. The interface specification asks for it at
+  one idle destination.
+* Environment 1 has no ID-ordered class, so ID order holds there trivially,
+  and it has no timeout within the depth. Environment 2 uses timeouts below
+  the specified minimum.
 
 A flat comparison of each cell total with the sum of the eight bank counts
 did not close in any solver, because the solver must show sums equal that are
