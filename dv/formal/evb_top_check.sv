@@ -8,7 +8,7 @@ module evb_top_check
     // Properties checked in a proof: every one (0), cells (1), fragments (2),
     // space (3), ID order (4) or the emission bound (5)
     parameter int unsigned Part = 0,
-    // Cycles from the completion of an event to its first beat out
+    // Cycles from the last trailer of an event to its first beat out
     parameter int unsigned EmitBound = 24,
     // Environment of a proof: free register accesses (0), no register
     // accesses (1), or no register accesses with the configuration cut to a
@@ -76,18 +76,18 @@ module evb_top_check
     input error_rec_t  [ NumErrorSlots-1:0]    err_i,
 
     // Outputs
-    input logic       [NumDests-1:0] event_valid_i,
-    input event_rec_t [NumDests-1:0] event_i,
-    input logic       [NumDests-1:0] event_ready_i,
-    input logic       [NumDests-1:0] desc_rd_valid_i,
-    input port_t      [NumDests-1:0] desc_rd_port_i,
-    input handle_t    [NumDests-1:0] desc_rd_handle_i,
-    input logic       [NumDests-1:0] desc_rd_ready_i,
+    input logic         [NumDests-1:0] event_valid_i,
+    input event_rec_t   [NumDests-1:0] event_i,
+    input logic         [NumDests-1:0] event_ready_i,
+    input logic         [NumDests-1:0] desc_rd_valid_i,
+    input port_t        [NumDests-1:0] desc_rd_port_i,
+    input handle_t      [NumDests-1:0] desc_rd_handle_i,
+    input logic         [NumDests-1:0] desc_rd_ready_i,
     input logic         [NumDests-1:0] done_valid_i,
     input egress_done_t [NumDests-1:0] done_i,
-    input logic       [NumDests-1:0] egress_idle_i,
-    input logic       [NumDests-1:0] evt_tvalid_o,
-    input logic       [NumDests-1:0] evt_tready_i
+    input logic         [NumDests-1:0] egress_idle_i,
+    input logic         [NumDests-1:0] evt_tvalid_o,
+    input logic         [NumDests-1:0] evt_tready_i
 );
 
   localparam int unsigned HeldW = CellCountW + 1;
