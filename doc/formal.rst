@@ -157,7 +157,8 @@ them are removed. No property reads the payload. The only control that
 depends on the returned cell data is the ECC error flag of a read, which
 becomes free, so the cut can only add behaviour. The links of the cell chains
 are kept, since they live in the fragment store. The model shrinks from about 75,000
-register bits and 18,000 bits of buffer RAM to about 20,000 register bits.
+register bits and 18,000 bits of buffer RAM to about 20,000 register bits,
+beside about 5,000 bits of the other RAMs, which stay.
 The job ``top_reach`` shows that environment 2 leaves traffic possible. Its
 covers reach a header taken by the ID lane in cycle 7, an open in cycle 16
 and the end of a fragment in cycle 17. The deeper covers (a cell freed, a
