@@ -671,7 +671,9 @@ The following properties are checked in simulation only, or not at all:
   ``make formal-all``. Building the model of a block job takes 10 to 15
   minutes on the shared machine before the solver starts. The unit proofs do
   not close the chain for any of the five (see `Block properties and unit
-  proofs`_). The same checks hold as concurrent assertions in the top-level
+  proofs`_). An unbounded attempt at the cells property alone (``abc pdr``
+  on the model of ``top_block`` with ``EVB_TOP_PART=1``) reached frame 12
+  without a result in 35 minutes. The same checks hold as concurrent assertions in the top-level
   tests.
 * The records and handle returns of the scheduler (``sched_records``),
   which passed before the out-of-order set and the close delay were added,
