@@ -79,6 +79,9 @@ module tb_evb_top;
 
   // Test settings
   string test_name;
+  bit test_known[string];
+  bit test_started;
+  bit test_ended;
   int unsigned seed;
   tb_rng rng;
   longint max_cycles;
@@ -1248,56 +1251,75 @@ module tb_evb_top;
     apply_reset(5);
     err_poll_enable = 1'b1;
 
-    case (test_name)
-      "smoke": test_smoke();
-      "ports16": test_ports16();
-      "classes4": test_classes4();
-      "policies": test_policies();
-      "id_order": test_id_order();
-      "trigger_mode": test_trigger_mode();
-      "errors": test_errors();
-      "timeout_discard": test_timeout(1'b0);
-      "timeout_forward": test_timeout(1'b1);
-      "race": test_race();
-      "late_after_timeout": test_late_after_timeout();
-      "dup_same_port": test_dup_same_port();
-      "backpressure": test_backpressure();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "cfg_drained": test_cfg_drained();
-      "lossless_headroom": test_lossless_headroom();
-      "one_bank": test_one_bank();
-      "throughput": test_throughput();
-      "latency": test_latency();
-      "egress_rate": test_egress_rate();
-      "sweep": test_sweep();
-      "header_check": test_header_check();
-      "class_reserve": test_class_reserve();
-      "id_order_lost": test_id_order_lost();
-      "cfg_keeps_history": test_cfg_keeps_history();
-      "watermark_reset": test_watermark_reset();
-      "handle_reuse": test_handle_reuse();
-      "retry_wake": test_retry_wake();
-      "header_rate": test_header_rate();
-      "err_queue_full": test_err_queue_full();
-      "busy_causes": test_busy_causes();
-      "space_no_stall": test_space_no_stall();
-      "lossy_refuse": test_lossy_refuse();
-      "accept_meets_header": test_accept_meets_header();
-      "timeout_long": test_timeout_long();
-      "dest_edges": test_dest_edges();
-      "class_field": test_class_field();
-      "memory_errors": test_memory_errors();
-      "id_order_loss": test_id_order_loss();
-      "id_order_wrap_loss": test_id_order_wrap_loss();
-      "id_order_full_lossless": test_id_order_full_lossless();
-      "id_order_full_lossy": test_id_order_full_lossy();
-      "irq_clear_race": test_irq_clear_race();
-      default: begin
-        tb_fail($sformatf("unknown test %s", test_name));
-      end
-    endcase
+    if (!test_known.exists(test_name)) begin
+      tb_fail($sformatf("unknown test %s", test_name));
+    end else begin
+      test_started = 1'b1;
+      wait (test_ended);
+    end
     finish_test();
   end
+
+  // Test processes
+  // Each test runs in an initial process of its own, which the main process
+  // starts after reset and waits for. Verilator inlines every task a process
+  // calls into that process, and one process holding all the tests became a
+  // C++ function too large to compile.
+`define TB_TEST(NAME, CALL) \
+  initial begin : run_``NAME \
+    test_known[`"NAME`"] = 1'b1; \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      CALL; \
+      test_ended = 1'b1; \
+    end \
+  end
+
+  `TB_TEST(smoke, test_smoke())
+  `TB_TEST(ports16, test_ports16())
+  `TB_TEST(classes4, test_classes4())
+  `TB_TEST(policies, test_policies())
+  `TB_TEST(id_order, test_id_order())
+  `TB_TEST(trigger_mode, test_trigger_mode())
+  `TB_TEST(errors, test_errors())
+  `TB_TEST(timeout_discard, test_timeout(1'b0))
+  `TB_TEST(timeout_forward, test_timeout(1'b1))
+  `TB_TEST(race, test_race())
+  `TB_TEST(late_after_timeout, test_late_after_timeout())
+  `TB_TEST(dup_same_port, test_dup_same_port())
+  `TB_TEST(backpressure, test_backpressure())
+  `TB_TEST(reset_mid_traffic, test_reset_mid_traffic())
+  `TB_TEST(cfg_drained, test_cfg_drained())
+  `TB_TEST(lossless_headroom, test_lossless_headroom())
+  `TB_TEST(one_bank, test_one_bank())
+  `TB_TEST(throughput, test_throughput())
+  `TB_TEST(latency, test_latency())
+  `TB_TEST(egress_rate, test_egress_rate())
+  `TB_TEST(sweep, test_sweep())
+  `TB_TEST(header_check, test_header_check())
+  `TB_TEST(class_reserve, test_class_reserve())
+  `TB_TEST(id_order_lost, test_id_order_lost())
+  `TB_TEST(cfg_keeps_history, test_cfg_keeps_history())
+  `TB_TEST(watermark_reset, test_watermark_reset())
+  `TB_TEST(handle_reuse, test_handle_reuse())
+  `TB_TEST(retry_wake, test_retry_wake())
+  `TB_TEST(header_rate, test_header_rate())
+  `TB_TEST(err_queue_full, test_err_queue_full())
+  `TB_TEST(busy_causes, test_busy_causes())
+  `TB_TEST(space_no_stall, test_space_no_stall())
+  `TB_TEST(lossy_refuse, test_lossy_refuse())
+  `TB_TEST(accept_meets_header, test_accept_meets_header())
+  `TB_TEST(timeout_long, test_timeout_long())
+  `TB_TEST(dest_edges, test_dest_edges())
+  `TB_TEST(class_field, test_class_field())
+  `TB_TEST(memory_errors, test_memory_errors())
+  `TB_TEST(id_order_loss, test_id_order_loss())
+  `TB_TEST(id_order_wrap_loss, test_id_order_wrap_loss())
+  `TB_TEST(id_order_full_lossless, test_id_order_full_lossless())
+  `TB_TEST(id_order_full_lossy, test_id_order_full_lossy())
+  `TB_TEST(irq_clear_race, test_irq_clear_race())
+
+`undef TB_TEST
 
   // Stream rules at every port
   for (genvar p = 0; p < NumPorts; p++) begin : g_frag_rules
