@@ -80,8 +80,6 @@ module tb_evb_top;
   // Test settings
   string test_name;
   bit test_known[string];
-  bit test_started;
-  bit test_ended;
   int unsigned seed;
   tb_rng rng;
   longint max_cycles;
@@ -1196,8 +1194,8 @@ module tb_evb_top;
   `include "tb_evb_plan_tests.svh"
   `include "tb_evb_target_tests.svh"
 
-  // Test selection
-  initial begin : main
+  // Reset and settings common to every test
+  task automatic start_test();
     for (int p = 0; p < NumPorts; p++) links[p] = new();
     foreach (stall_start[p]) stall_start[p] = -1;
     foreach (ready_percent[d]) begin
@@ -1250,28 +1248,26 @@ module tb_evb_top;
     check_crc_helpers();
     apply_reset(5);
     err_poll_enable = 1'b1;
+  endtask
 
-    if (!test_known.exists(test_name)) begin
-      tb_fail($sformatf("unknown test %s", test_name));
-    end else begin
-      test_started = 1'b1;
-      wait (test_ended);
-    end
-    finish_test();
-  end
+  function automatic bit test_selected(string name);
+    string selected;
+    test_known[name] = 1'b1;
+    if (!$value$plusargs("test=%s", selected)) selected = "smoke";
+    return selected == name;
+  endfunction
 
   // Test processes
-  // Each test runs in an initial process of its own, which the main process
-  // starts after reset and waits for. Verilator inlines every task a process
-  // calls into that process, and one process holding all the tests became a
-  // C++ function too large to compile.
+  // Each test runs from reset to its end in an initial process of its own.
+  // Verilator inlines every task a process calls into that process, and one
+  // process that held all the tests became a C++ function too large to
+  // compile.
 `define TB_TEST(NAME, CALL) \
   initial begin : run_``NAME \
-    test_known[`"NAME`"] = 1'b1; \
-    wait (test_started); \
-    if (test_name == `"NAME`") begin \
+    if (test_selected(`"NAME`")) begin \
+      start_test(); \
       CALL; \
-      test_ended = 1'b1; \
+      finish_test(); \
     end \
   end
 
@@ -1320,6 +1316,18 @@ module tb_evb_top;
   `TB_TEST(irq_clear_race, test_irq_clear_race())
 
 `undef TB_TEST
+
+  // Fail a test name that no process runs, once every process has looked
+  initial begin : unknown_test
+    string selected;
+    #1;
+    if (!$value$plusargs("test=%s", selected)) selected = "smoke";
+    if (!test_known.exists(selected)) begin
+      test_name = selected;
+      tb_fail($sformatf("unknown test %s", selected));
+      end_test("unknown test");
+    end
+  end
 
   // Stream rules at every port
   for (genvar p = 0; p < NumPorts; p++) begin : g_frag_rules
