@@ -37,10 +37,11 @@ line with its target, and a miss fails the test. Other figures are printed
 for information, and so are the input duty and output rate figures at the
 reduced build (see `Reduced build`_).
 
-You run the top-level tests with ``make test UNIT=tb``, and under Verilator
-with ``make test UNIT=tb SIM=verilator``. Every Verilator run starts each
-register from a random value drawn from the test's seed. ``make test
-UNIT=tb_reduced`` runs the same list at the reduced build.
+You run the top-level tests with ``make test UNIT=tb``. ``make test
+UNIT=tb_reduced`` runs the same list at the reduced build, and ``make test
+UNIT=tb_reduced SIM=verilator`` runs it under Verilator, as ``make coverage``
+also does. Every Verilator run starts each register from a random value drawn
+from the test's seed.
 
 Link models and sweep
 ---------------------
@@ -511,34 +512,60 @@ Registers and BUSY
 Cover points
 ------------
 
-The top-level testbench has no cover properties of its own. Each case below
-must be reached for its test to pass, so a run that misses it fails.
+The cover points of the top-level tests are cover properties in the checker
+``tb_evb_cover``, which is bound into ``tb_evb_top``. The checker sees the
+ports of the block and the testbench's count of checked timeout records, and
+nothing inside the block. ``make coverage`` runs every top-level test at the
+reduced build under Verilator together with the unit tests, and prints each
+point as hit or missed with its count over all tests. A point that no test
+reaches fails the run, unless the coverage exclusions give the reason it is
+missed. Each case is also checked by the test named beside it, which fails if
+the case is not reached, so the other simulator covers it as well.
+
+A port counts as held when it offers a word that is not taken for 128 cycles
+in a row. Trailer holds and staging stalls end much sooner.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 26 44 30
 
-   * - Case reached
+   * - Cover point
+     - Reached when
      - Test
-   * - Table overflow entries in use above ``CAM_XOFF``
+   * - ``table_pressure``
+     - ``busy_cause_o`` bit 2 is set (table overflow entries in use above
+       ``CAM_XOFF``).
      - ``tb/busy_causes``
-   * - Trigger FIFO full
+   * - ``trigger_fifo_full``
+     - ``busy_cause_o`` bit 3 is set (trigger FIFO full).
      - ``tb/busy_causes``
-   * - Free handles below ``HANDLES_XOFF``
+   * - ``handles_low``
+     - ``busy_cause_o`` bit 1 is set (free handles below ``HANDLES_XOFF``).
      - ``tb/busy_causes``
-   * - Error queue full, records lost
+   * - ``error_records_lost``
+     - ``ERR_RECORDS_LOST`` reads non-zero after ``busy_cause_o`` bit 4
+       (error queue full) was set.
      - ``tb/err_queue_full``
-   * - Lossy event refused, and other events of the class sent
+   * - ``lossy_refused_class_sent``
+     - ``EVENTS_REFUSED`` of a class reads non-zero after an event of that
+       class was sent.
      - ``tb/lossy_refuse``
-   * - Every port held by a retry
+   * - ``every_port_held``
+     - Every port is held at once.
      - ``tb/retry_wake``
-   * - Buffer full to the last reservable event with every output stalled
+   * - ``buffer_full_outputs_stalled``
+     - ``busy_cause_o`` bit 0 (buffer space) is set while every output has
+       ``evt_tready_i`` low and a port is held.
      - ``tb/space_no_stall``
-   * - A timeout record checked against its deadline
+   * - ``timeout_record_checked``
+     - The testbench checks the close cycle of a timeout record against the
+       event's deadline.
      - ``tb/timeout_discard``, ``tb/timeout_forward``, ``tb/timeout_long``
-   * - An out-of-order open in a random run
+   * - ``out_of_order_open``
+     - ``OUT_OF_ORDER_OPENS`` reads non-zero.
      - ``tb/id_order_loss``
-   * - A port held by a retry for an out-of-order place
+   * - ``out_of_order_retry_held``
+     - ``OUT_OF_ORDER_FULL`` reads non-zero after a port was held.
      - ``tb/id_order_full_lossless``
 
 ``tb/race`` prints how many of its events completed and how many timed out,

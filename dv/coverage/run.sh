@@ -28,14 +28,15 @@ rm -rf "$data_dir" "$out_dir/annotate"
 rm -f "$out_dir"/merged.dat "$out_dir"/summary.txt "$out_dir"/uncovered.txt
 mkdir -p "$data_dir"
 
-# Build every unit folder with coverage and run its tests. COVERAGE_TOP=1 adds
-# the reduced top-level build. It is left out by default because its C++
-# compile does not finish in the time of a CI run: every test task is inlined
-# into the testbench's main process, which becomes one function of about
-# 300,000 lines.
+# Build the reduced top level and every unit folder with coverage, and run
+# their tests. The top level comes first because its build and tests take the
+# longest. COVERAGE_TOP=0 leaves it out, and with it the test plan's cover
+# points, for a quicker look at the units.
 folders=(dv/units/*/)
-if [[ ${COVERAGE_TOP:-0} == 1 ]]; then
-    folders+=(dv/tb_reduced/)
+plan_args=(--no-plan-covers)
+if [[ ${COVERAGE_TOP:-1} != 0 ]]; then
+    folders=(dv/tb_reduced/ "${folders[@]}")
+    plan_args=()
 fi
 export VERILATOR_SIM_FLAGS="${VERILATOR_SIM_FLAGS:---assert} --coverage-line --coverage-user $here/coverage.vlt"
 export VERILATOR_COVERAGE_DIR=$data_dir
@@ -79,7 +80,7 @@ mkdir -p "$out_dir/units"
 echo "coverage: merging the ${#unit_inputs[@]} data files of the unit tests"
 verilator_coverage --write "$out_dir/units/merged.dat" "${unit_inputs[@]}" || exit 1
 python3 "$here/summarize.py" --exclusions "$exclusions" --out "$out_dir/units" \
-    "$out_dir/units/merged.dat" > "$out_dir/units/summary.log" || true
+    --no-plan-covers "$out_dir/units/merged.dat" > "$out_dir/units/summary.log" || true
 unit_figures=$(grep -E '^(line|branch) coverage' "$out_dir/units/summary.txt")
 
 # Merge all the data and summarize the RTL
@@ -87,7 +88,7 @@ echo "coverage: merging ${#inputs[@]} data files"
 verilator_coverage --write "$out_dir/merged.dat" "${inputs[@]}" || exit 1
 echo "coverage: summary of rtl/ with the exclusions in $exclusions"
 python3 "$here/summarize.py" --exclusions "$exclusions" --out "$out_dir" \
-    "$out_dir/merged.dat"
+    "${plan_args[@]}" "$out_dir/merged.dat"
 summary_status=$?
 echo "coverage: unit tests alone"
 sed 's/^/  /' <<< "$unit_figures"

@@ -18,6 +18,10 @@ def parse_args():
     parser.add_argument("--scope", default="rtl/")
     parser.add_argument("--out", required=True, help="folder for the reports")
     parser.add_argument("--areas", type=int, default=10)
+    parser.add_argument("--plan-covers", default="dv/tb/tb_evb_cover.sv",
+                        help="source of the test plan's cover points")
+    parser.add_argument("--no-plan-covers", action="store_true",
+                        help="the data holds no top-level run, so skip the plan's points")
     return parser.parse_args()
 
 
@@ -112,10 +116,14 @@ def main():
     lines = defaultdict(int)
     branches = defaultdict(int)
     covers = defaultdict(int)
+    plan_covers = defaultdict(int)
     bench_covers = defaultdict(int)
     for fields, count in read_points(args.merged):
         path = fields.get("f", "")
         kind = fields.get("t", "")
+        if kind == "user" and path == args.plan_covers:
+            plan_covers[fields.get("o", "")] += count
+            continue
         if kind == "covergroup" or (kind == "user" and not path.startswith(args.scope)):
             bench_covers[fields.get("h", "")] += count
             continue
@@ -134,6 +142,8 @@ def main():
             branches[key] += count
     if not lines:
         sys.exit(f"no coverage points under {args.scope} in {args.merged}")
+    if not plan_covers and not args.no_plan_covers:
+        sys.exit(f"no cover points of {args.plan_covers} in {args.merged}")
 
     # Apply the exclusions
     sources = {}
@@ -196,8 +206,10 @@ def main():
                   f"({branch_hit}/{branch_total}), target {BRANCH_TARGET:.0f}%")
     cover_hit = sum(count > 0 for count in covers.values())
     report.append(f"cover points    {cover_hit}/{len(covers)} hit in the RTL")
+    plan_hit = sum(count > 0 for count in plan_covers.values())
+    report.append(f"                {plan_hit}/{len(plan_covers)} of the test plan hit")
     bench_hit = sum(count > 0 for count in bench_covers.values())
-    report.append(f"                {bench_hit}/{len(bench_covers)} hit in the testbench")
+    report.append(f"                {bench_hit}/{len(bench_covers)} hit in the checkers")
     report.append("")
     report.append(f"{'file':32} {'lines':>16} {'branches':>16}")
     weakest = sorted(per_file.items(),
@@ -216,8 +228,18 @@ def main():
                       + (f", {reason}" if reason else ""))
         if not count and not reason:
             unexplained.append(name)
+    report.append("")
+    report.append("cover points of the test plan")
+    for name, count in sorted(plan_covers.items()):
+        reason = None if count else cover_reason(name, cover_rules)
+        label = "hit " if count else ("miss" if reason else "MISS")
+        report.append(f"  {label} {count:>9}  {name}" + (f", {reason}" if reason else ""))
+        if not count and not reason:
+            unexplained.append(name)
+    report.append("")
+    report.append("cover points of the checkers")
     for name, count in sorted(bench_covers.items()):
-        report.append(f"  {'hit ' if count else 'MISS'} {count:>9}  {name}")
+        report.append(f"  {'hit ' if count else 'miss'} {count:>9}  {name}")
     report.append("")
     report.append("exclusions (lines, branches left out)")
     for rule in rules:

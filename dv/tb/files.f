@@ -9,4 +9,5 @@ dv/model/evb_model_dpi.c
 dv/tb/evb_tb_pkg.sv
 dv/tb/tb_evb_top.sv
 dv/tb/tb_evb_ram_fault.sv
+dv/tb/tb_evb_cover.sv
 -f dv/formal/top_checks.f
