@@ -1258,10 +1258,10 @@ module tb_evb_top;
   endfunction
 
   // Test processes
-  // Each test runs from reset to its end in an initial process of its own.
-  // Verilator inlines every task a process calls into that process, and one
-  // process that held all the tests became a C++ function too large to
-  // compile.
+  // Each test runs from reset to its end in an initial process of its own,
+  // because the Verilator model inlines every task a process calls into that
+  // process, and one process that held all the tests became a C++ function
+  // too large to compile.
 `define TB_TEST(NAME, CALL) \
   initial begin : run_``NAME \
     if (test_selected(`"NAME`")) begin \
