@@ -62,9 +62,10 @@ case $mode in
         echo "verilator_sim.sh: model generated in $(( $(date +%s) - start )) s"
 
         # Compile the generated C++ at -O1 and its run-once code at -O0. A
-        # file over 4 MB is compiled at -O0 as well: the testbench's main
-        # process becomes one function of some 300,000 lines, which the
-        # compiler optimizes for far longer than the tests run.
+        # file over 4 MB is compiled at -O0 as well. Such a file holds one
+        # large test process, into which Verilator has inlined every task it
+        # calls, and the compiler would optimize it for far longer than the
+        # test runs.
         start=$(date +%s)
         : > "$obj_dir/large_files.mk"
         find "$obj_dir" -maxdepth 1 -name '*.cpp' -size +4M | while read -r file; do
