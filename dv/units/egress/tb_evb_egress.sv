@@ -187,6 +187,10 @@ module tb_evb_egress;
   // Draw a free cell address at random
   function automatic cell_addr_t new_cell();
     int unsigned index;
+    if (event_cells.size() >= NumCells) begin
+      fail("no free cell left in the buffer model");
+      return '0;
+    end
     do begin
       index = $urandom_range(NumCells - 1);
     end while (cell_used[index]);
@@ -288,8 +292,12 @@ module tb_evb_egress;
       end
       expected_desc_ports.push_back(port_t'(p));
 
-      // Fragment and its cells
+      // Fragment and its cells. A fragment is cut to the cells that are still free, because the
+      // output keeps several events ahead and the reduced build has cells for one largest event.
       words = big ? big_words : draw_words();
+      if (words > (NumCells - event_cells.size()) * CellWords) begin
+        words = (NumCells - event_cells.size()) * CellWords;
+      end
       cells = (words + CellWords - 1) / CellWords;
       desc = '0;
       desc.cells = frag_cells_t'(cells);
