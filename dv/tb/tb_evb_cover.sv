@@ -44,7 +44,6 @@ module tb_evb_cover
   logic [NumDests-1:0] in_event_q;
   logic [NumClasses-1:0] class_sent_q;
   logic refused_read_sent;
-  longint timeout_checked_q;
 
   assign read_done = psel_i && penable_i && pready_i && !pwrite_i;
   assign port_held = frag_tvalid_i & ~frag_tready_i;
@@ -91,10 +90,6 @@ module tb_evb_cover
     end
   end
 
-  // Follow the testbench count of checked timeout records, which no reset
-  // clears
-  always_ff @(posedge clk_i) timeout_checked_q <= timeout_checked_i;
-
   // Find a read of EVENTS_REFUSED that is not zero for a class with events sent
   always_comb begin
     refused_read_sent = 1'b0;
@@ -117,7 +112,9 @@ module tb_evb_cover
   `EVB_COVER(every_port_held, all_held_cycles_q == HoldW'(HoldCycles) && all_ports_held)
   `EVB_COVER(buffer_full_outputs_stalled,
              busy_cause_i[BusyBufferSpace] && evt_tready_i == '0 && |port_long_held)
-  `EVB_COVER(timeout_record_checked, timeout_checked_i > timeout_checked_q)
+  // Compare sampled values only, because the testbench counts a checked
+  // record in a task that runs at the clock edge.
+  `EVB_COVER(timeout_record_checked, timeout_checked_i != $past(timeout_checked_i))
   `EVB_COVER(out_of_order_open, read_done && paddr_i == RegOutOfOrderOpens && prdata_i != '0)
   `EVB_COVER(out_of_order_retry_held,
              long_hold_seen_q && read_done && paddr_i == RegOutOfOrderFull && prdata_i != '0)
