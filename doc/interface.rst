@@ -671,7 +671,9 @@ BUSY
      - Buffer space
      - Some enabled lossless class can reserve fewer than ``XOFF_CELLS`` +
        ``HEADROOM_CELLS`` cells. Released when every such class can reserve
-       more than ``XON_CELLS``.
+       more than ``XON_CELLS``. If ``XON_CELLS`` is not above that sum, a
+       class that can reserve a number of cells between the two levels
+       releases the cause and sets it again in the next cycle.
    * - 1
      - Handles low
      - Free handles below ``HANDLES_XOFF``. Released above ``HANDLES_XON``.
