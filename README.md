@@ -61,14 +61,14 @@ the proofs in `doc/formal.rst`.
 
 Release 1.0 contains:
 
-- the RTL of every unit listed above at the full, reduced and formal sizes,
-  with the register header `sw/evb_regs.h`;
-- the interface specification, design description, design review, test plan,
-  protocol models document and formal proofs document in `doc/`;
-- the unit and top-level testbenches with the C reference model (`dv/`),
-  the SymbiYosys proofs, the Murphi models and the mutant table;
-- the constraints and layout settings of the reduced build (`syn/`) and the
-  tool hooks (`tools/`).
+- The RTL of every unit listed above at the full, reduced and formal sizes,
+  with the register header `sw/evb_regs.h`.
+- The interface specification, design description, design review, test plan,
+  protocol models document and formal proofs document in `doc/`.
+- The unit and top-level testbenches with the C reference model, the
+  SymbiYosys proofs, the Murphi models and the mutant table in `dv/`.
+- The constraints and layout settings of the reduced build in `syn/`, and the
+  tool hooks in `tools/`.
 
 It has every feature of the requirements. The targets it misses and the
 checks that did not complete are in the known issues below.
