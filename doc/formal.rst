@@ -5,13 +5,12 @@ The proofs run on the formal build (``EVB_BUILD_FORMAL``): 4 ports, 32 cells
 in 8 banks of 4, and 8 handles. Each proof is a SymbiYosys job in
 ``dv/formal``. ``make formal`` runs the jobs listed in
 ``dv/formal/ci_proofs.txt``, which CI runs, and ``make formal-all`` runs every
-job. Each fails if any of its proofs fails,
-ends undecided or cannot run. The jobs run in parallel, ``FORMAL_JOBS`` at a
-time (half the cores by default), each with a limit of ``FORMAL_TIMEOUT``
-seconds (300 by default, and 3,600 in ``make formal-all``), and write their
-results below ``$(BUILD)/formal``.
-You can run single jobs by name, for example
-``bash dv/formal/run.sh sched_order sched_bound``.
+job. Each fails if any of its proofs fails, ends undecided or cannot run. The
+jobs run in parallel, ``FORMAL_JOBS`` at a time (half the cores by default),
+each with a limit of ``FORMAL_TIMEOUT`` seconds (300 by default, and 3,600 in
+``make formal-all``), and write their results below ``$(BUILD)/formal``. You
+can run single jobs by name, for example ``bash dv/formal/run.sh sched_order
+sched_bound``.
 
 How the checks are built
 ------------------------
