@@ -57,9 +57,9 @@ design is described in `doc/design.rst`, the review of the plan in
 the proofs in `doc/formal.rst`.
 
 
-## Release 1.0
+## Release status
 
-Release 1.0 contains:
+This revision is the candidate for release 1.0. It contains:
 
 - The RTL of every unit listed above at the full, reduced and formal sizes,
   with the register header `sw/evb_regs.h`.
@@ -70,8 +70,10 @@ Release 1.0 contains:
 - The constraints and layout settings of the reduced build in `syn/`, and the
   tool hooks in `tools/`.
 
-It has every feature of the requirements. The targets it misses and the
-checks that did not complete are in the known issues below.
+It has every feature of the requirements. It is not yet marked 1.0, because
+one known case can still lose an event: a tombstone that outlives 2^32 event
+IDs (see the known issues). The targets it misses and the checks that did
+not complete are in the known issues as well.
 
 ## Use
 
