@@ -100,10 +100,10 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision d1a249c it passed in
-1,359 s on an 8-core machine, with 384 passed and 0 failed. The coverage lane
-is the long one (1,323 s). The lane of `lint`, `test` and `mutants` took
-1,351 s, and the lane of `elab` and `formal` 247 s.
+all targets together. From a fresh clone of revision 8dccc2b it passed in
+1,364 s on an 8-core machine, with 384 passed and 0 failed. The lane of
+`lint`, `test` and `mutants` took 1,359 s, the coverage lane 1,306 s and the
+lane of `elab` and `formal` 181 s.
 
 ### Simulators and builds
 
