@@ -190,6 +190,17 @@ and the out-of-order places change at the end of the decide cycle, so the next
 decide sees them without a bypass. A retire is a direct write of the way
 state. Only the opening lane of the building mode writes rows.
 
+A tombstone hit counts only while the watermark of the tombstone's class (the
+class in its tag) is valid and not older than the ID. The decide stage
+compares the ID with all four watermarks and picks the result by the tag's
+class, so the compare does not wait for the hit. The retire and the watermark
+update of a close take effect in the same cycle, and a dropped event's
+tombstone and its watermark update are seen by the next decide together, so a
+tombstone is never seen ahead of the watermark that makes it count. A
+tombstone that no longer counts is treated as a miss, and an open that found
+it takes its way instead of the first free one. One ID is therefore never held
+by two ways, which the lookup asserts.
+
 The lane is split into these modules:
 
 .. list-table::

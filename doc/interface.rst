@@ -476,8 +476,10 @@ its timer. A fragment header is matched against the open events by event ID.
 * Any other header of no open event is late (see `Late fragments`_) or an
   orphan. An orphan is dropped, counted and recorded in the error queue.
 * An accept whose ID is not newer than the newest accepted ID of its class is
-  rejected, counted and recorded. An accept that a lossy class refuses for
-  space still counts as that class's newest accepted ID.
+  rejected, counted and recorded. So is an accept whose ID is that of an open
+  event or of a remembered event that makes a header late (see `Late
+  fragments`_), whatever their classes. An accept that a lossy class refuses
+  for space still counts as that class's newest accepted ID.
 
 Data-driven mode
 ~~~~~~~~~~~~~~~~
@@ -535,12 +537,23 @@ Each class has a completion watermark: the newest event ID of that class that
 has been closed (completed, timed out or dropped). IDs are compared in 32-bit
 serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 2^32`` lies
 between 1 and 2^31 - 1. A header that matches no open event is late when its
-class's watermark is the same ID or newer than it, or when the ID belongs to a
-recently closed event that the table still remembers. An ID exactly 2^31 away
+class's watermark is the same ID or newer than it. An ID exactly 2^31 away
 from the watermark is therefore not late. A late fragment is
 counted and dropped and never reopens an event. A fragment that was accepted
 into an open event but ends after the event closed is late as well. It is
 counted and its stored data is freed.
+
+The table also remembers recently closed events, and events that a lossy
+class refused at open, each with its ID and class, until their table entries
+are needed for new events. While the watermark of a remembered event's class
+is the same ID or newer than it, a header with its ID is dropped whatever its
+class field, and it is counted under the remembered event's class: as late,
+or as a fragment of a refused event. Every such event's ID is at or behind its
+class's watermark from its close or refusal on, so this holds until that
+watermark is cleared or moves 2^31 or more past the ID. After that the
+remembered event no longer counts, and when its ID comes round again after the
+2^32 IDs wrap, a header or accept with that ID is judged as if the table did
+not hold it.
 
 Watermarks, the newest accept and newest opened IDs, the record of recently
 closed events and each port's previous ID are cleared by reset and by the
