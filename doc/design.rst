@@ -190,16 +190,15 @@ and the out-of-order places change at the end of the decide cycle, so the next
 decide sees them without a bypass. A retire is a direct write of the way
 state. Only the opening lane of the building mode writes rows.
 
-A tombstone hit counts only while the watermark of the tombstone's class (the
-class in its tag) is valid and not older than the ID. The decide stage
-compares the ID with all four watermarks and picks the result by the tag's
-class, so the compare does not wait for the hit. The retire and the watermark
-update of a close take effect in the same cycle, and a dropped event's
-tombstone and its watermark update are seen by the next decide together, so a
-tombstone is never seen ahead of the watermark that makes it count. A
-tombstone that no longer counts is treated as a miss, and an open that found
-it takes its way instead of the first free one. One ID is therefore never held
-by two ways, which the lookup asserts.
+A tombstone keeps the top two bits of its ID (its quarter of the ID space)
+in the way state. The newest ID that any header or accept has carried moves
+in two steps per cycle, first by the header and then by the accept, and each
+step is less than 2^31. For each step the watermark block marks the quarters
+two and three behind the new value, and registers the marks. A tombstone in a
+marked quarter becomes free in the next cycle. That happens once the newest
+ID is between 2^30 and 2^31 past the tombstone's ID, and the newest ID cannot
+come round to that ID without such a step, so a returning ID never hits a
+stale tombstone. The lookup needs no change, because a freed way is a miss.
 
 The lane is split into these modules:
 

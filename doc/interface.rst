@@ -477,9 +477,9 @@ its timer. A fragment header is matched against the open events by event ID.
   orphan. An orphan is dropped, counted and recorded in the error queue.
 * An accept whose ID is not newer than the newest accepted ID of its class is
   rejected, counted and recorded. So is an accept whose ID is that of an open
-  event or of a remembered event that makes a header late (see `Late
-  fragments`_), whatever their classes. An accept that a lossy class refuses
-  for space still counts as that class's newest accepted ID.
+  event or of a remembered event (see `Late fragments`_), whatever their
+  classes. An accept that a lossy class refuses for space still counts as
+  that class's newest accepted ID.
 
 Data-driven mode
 ~~~~~~~~~~~~~~~~
@@ -534,8 +534,8 @@ Late fragments
 ~~~~~~~~~~~~~~
 
 Each class has a completion watermark: the newest event ID of that class that
-has been closed (completed, timed out or dropped). IDs are compared in 32-bit
-serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 2^32`` lies
+has been closed (completed or timed out) or refused at open by a lossy class.
+IDs are compared in 32-bit serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 2^32`` lies
 between 1 and 2^31 - 1. A header that matches no open event is late when its
 class's watermark is the same ID or newer than it. An ID exactly 2^31 away
 from the watermark is therefore not late. A late fragment is
@@ -544,16 +544,22 @@ into an open event but ends after the event closed is late as well. It is
 counted and its stored data is freed.
 
 The table also remembers recently closed events, and events that a lossy
-class refused at open, each with its ID and class, until their table entries
-are needed for new events. While the watermark of a remembered event's class
-is the same ID or newer than it, a header with its ID is dropped whatever its
-class field, and it is counted under the remembered event's class: as late,
-or as a fragment of a refused event. Every such event's ID is at or behind its
-class's watermark from its close or refusal on, so this holds until that
-watermark is cleared or moves 2^31 or more past the ID. After that the
-remembered event no longer counts, and when its ID comes round again after the
-2^32 IDs wrap, a header or accept with that ID is judged as if the table did
-not hold it.
+class refused at open, each with its ID and class. A header with the ID of a
+remembered event is dropped whatever its class field, and it is counted under
+the remembered event's class: as late, or as a fragment of a refused event.
+The table forgets a remembered event in two ways:
+
+* An open takes a table entry that holds no event before one that holds a
+  remembered event, and takes the latter only when its set (4 entries) has no
+  free one.
+* The table forgets the event once the newest event ID that any header or
+  accept has carried has moved 2^31 past the remembered ID, and it can forget
+  it once that ID has moved more than 2^30 past it.
+
+So an ID that comes round again after the 2^32 IDs wrap never meets its old
+event. Because the sets are not specified, whether a header meets a
+remembered event under load is free, and a test must accept either outcome
+where the watermark of the header's class gives a different one.
 
 Watermarks, the newest accept and newest opened IDs, the record of recently
 closed events and each port's previous ID are cleared by reset and by the
@@ -563,7 +569,9 @@ that class is late until one of its events closes. A class's watermark,
 newest accepted ID and newest opened ID are also cleared once they are more
 than 2^30 older than the newest event ID that any header or accept has
 carried, so a class that has been idle for a long time is not left behind.
-The block checks one class per cycle, so this takes at most 4 cycles.
+The block checks one class per cycle, so this takes at most 4 cycles, and a
+header or accept judged in those cycles can see the register cleared or not.
+A close or an advance in the cycle of the check wins over the clear.
 
 Admission
 ~~~~~~~~~

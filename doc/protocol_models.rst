@@ -399,10 +399,10 @@ These follow from the models but are not shown by a counterexample.
 * **Tombstone aliasing after an ID wrap.** A tombstone stays in its way until an
   open needs that way. If a set is not opened into for 2^32 IDs (about 72
   minutes at one accept per microsecond), the old tombstone holds an ID that
-  returns. Every tombstone ID is at or behind its class watermark when it is
-  written, so a tombstone hit counts only while its ID is not newer than the
-  watermark of its class, and an open that finds a tombstone of its own ID that
-  no longer counts takes that way. The message model cannot reach this case
+  returns, and the first header of the new event hits it and is dropped as
+  late. The table therefore frees a tombstone once the newest ID seen is two
+  or three quarters of the ID space past it, which the newest ID must pass
+  through before it can come round. The message model cannot reach this case
   because of its live span, and the top-level test ``tb/id_wrap_tombstone``
   covers it.
 * **Per-event state writes.** In trigger-driven mode the accept slot's open and
