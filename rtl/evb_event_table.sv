@@ -135,6 +135,7 @@ module evb_event_table
   class_t [NumCommitSlots-1:0] closed_watermark_cls;
   event_id_t [NumCommitSlots-1:0] closed_watermark_id;
   id_reg_t [NumClasses-1:0] watermark;
+  quarter_mask_t expire_quarters;
   id_reg_t [NumClasses-1:0] newest_open;
   id_reg_t [NumClasses-1:0] newest_accepted;
   id_reg_t newest_processed;
@@ -238,16 +239,17 @@ module evb_event_table
   );
 
   evb_way_state u_ways (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_tombs_i   (run_start_i),
-      .write_i         (table_write),
-      .retire_valid_i  (retire_valid),
-      .retire_i        (retire),
-      .way_status_o    (way_status),
-      .cam_o           (cam),
-      .cam_used_o      (cam_used_o),
-      .cam_class_used_o(cam_class_used)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_tombs_i    (run_start_i),
+      .expire_quarters_i(expire_quarters),
+      .write_i          (table_write),
+      .retire_valid_i   (retire_valid),
+      .retire_i         (retire),
+      .way_status_o     (way_status),
+      .cam_o            (cam),
+      .cam_used_o       (cam_used_o),
+      .cam_class_used_o (cam_class_used)
   );
 
   evb_handle_state u_handles (
@@ -335,7 +337,8 @@ module evb_event_table
       .watermark_o       (watermark),
       .newest_open_o     (newest_open),
       .newest_accepted_o (newest_accepted),
-      .newest_processed_o(newest_processed)
+      .newest_processed_o(newest_processed),
+      .expire_quarters_o (expire_quarters)
   );
 
   evb_table_close u_close (

@@ -164,6 +164,25 @@ module evb_id_lookup
   assign found_o = refresh(lookup_q, write_match_q, write_set_match_q, table_write_i);
 
   `EVB_ASSERT(FoundOneKind, decide_valid_i |-> !(found_o.hit_open && found_o.hit_tomb))
+
+  // Count the ways and entries that hold the decided ID
+  logic [$clog2(NumWays+NumCamEntries+1)-1:0] holders;
+
+  always_comb begin
+    holders = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      if (way_status_i[decide_set][w].state != WayFree && row_o[w].event_id == decide_id_i) begin
+        holders = holders + 1'b1;
+      end
+    end
+    for (int unsigned e = 0; e < NumCamEntries; e++) begin
+      if (cam_i[e].valid && cam_i[e].entry.event_id == decide_id_i) begin
+        holders = holders + 1'b1;
+      end
+    end
+  end
+
+  `EVB_ASSERT(OneHolderPerId, decide_valid_i |-> holders <= 1)
   // Check the early compares against the late ones they replace
   logic fetch_set_hit;
   logic write_id_hit;

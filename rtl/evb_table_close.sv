@@ -165,7 +165,11 @@ module evb_table_close
     assign unseen_return_cls_o[slot] = share_q[slot].cls;
     assign unseen_return_cells_o[slot] = share_q[slot].cells;
     assign retire_valid_o[slot] = result_q[slot].valid;
-    assign retire_o[slot] = '{location: info[slot].location, reason: result_q[slot].rec.reason};
+    assign retire_o[slot] = '{
+            location: info[slot].location,
+            reason: result_q[slot].rec.reason,
+            quarter: id_quarter(info[slot].event_id)
+        };
     assign watermark_valid_o[slot] = result_q[slot].valid;
     assign watermark_cls_o[slot] = result_q[slot].cls;
     assign watermark_id_o[slot] = info[slot].event_id;

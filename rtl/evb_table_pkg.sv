@@ -20,9 +20,17 @@ package evb_table_pkg;
     WayTomb = 2'd2
   } way_state_e;
 
+  // Quarter of the ID space, the top bits of an event ID
+  localparam int unsigned QuarterW = 2;
+  localparam int unsigned NumQuarters = 2 ** QuarterW;
+
+  typedef logic [QuarterW-1:0] quarter_t;
+  typedef logic [NumQuarters-1:0] quarter_mask_t;
+
   typedef struct packed {
     way_state_e    state;
     close_reason_e reason;
+    quarter_t      quarter;
   } way_status_t;
 
   typedef way_status_t [NumWays-1:0] way_row_status_t;
@@ -106,6 +114,14 @@ package evb_table_pkg;
   typedef struct packed {
     location_t     location;
     close_reason_e reason;
+    quarter_t      quarter;
   } retire_t;
+
+  // Quarter of an event ID
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic quarter_t id_quarter(event_id_t id);
+    return id[EventIdW-1-:QuarterW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -33,7 +33,10 @@ module evb_watermarks
     output id_reg_t [NumClasses-1:0] watermark_o,
     output id_reg_t [NumClasses-1:0] newest_open_o,
     output id_reg_t [NumClasses-1:0] newest_accepted_o,
-    output id_reg_t                  newest_processed_o
+    output id_reg_t                  newest_processed_o,
+
+    // Quarters left two and three behind by the newest ID seen
+    output quarter_mask_t expire_quarters_o
 );
 
   localparam int unsigned CheckW = ClassW > 0 ? ClassW : 1;
@@ -48,6 +51,8 @@ module evb_watermarks
   id_reg_t newest_processed_q;
   id_reg_t newest_seen_d;
   id_reg_t newest_seen_q;
+  quarter_mask_t expire_d;
+  quarter_mask_t expire_q;
   logic [CheckW-1:0] check_q;
 
   // Newest of the register and the valid candidates, lowest index on a tie
@@ -92,11 +97,27 @@ module evb_watermarks
     return current;
   endfunction
 
+  // Quarters two and three behind an ID, the ones a tombstone must not outlive
+  function automatic quarter_mask_t behind_quarters(id_reg_t newest);
+    quarter_mask_t mask;
+    mask = '0;
+    if (newest.valid) begin
+      mask[id_quarter(newest.id)+quarter_t'(1)] = 1'b1;
+      mask[id_quarter(newest.id)+quarter_t'(2)] = 1'b1;
+    end
+    return mask;
+  endfunction
+
   // Track the newest ID of any header or accept
+  // Each step is under half the ID space, but two steps in one cycle can go
+  // round it, so the quarters are marked after every step and not only at the
+  // end of the cycle.
   always_comb begin
     newest_seen_d = newest_seen_q;
+    expire_d = '0;
     for (int unsigned i = 0; i < NumSeen; i++) begin
       newest_seen_d = advance(newest_seen_d, seen_valid_i[i], seen_id_i[i]);
+      expire_d = expire_d | behind_quarters(newest_seen_d);
     end
   end
 
@@ -143,6 +164,7 @@ module evb_watermarks
       newest_accepted_q <= '0;
       newest_processed_q <= '0;
       newest_seen_q <= '0;
+      expire_q <= '0;
       check_q <= '0;
     end else if (clear_i) begin
       watermark_q <= '0;
@@ -150,6 +172,7 @@ module evb_watermarks
       newest_accepted_q <= '0;
       newest_processed_q <= '0;
       newest_seen_q <= '0;
+      expire_q <= '0;
       check_q <= '0;
     end else begin
       watermark_q <= watermark_d;
@@ -157,6 +180,7 @@ module evb_watermarks
       newest_accepted_q <= newest_accepted_d;
       newest_processed_q <= newest_processed_d;
       newest_seen_q <= newest_seen_d;
+      expire_q <= expire_d;
       check_q <= check_q == CheckW'(NumClasses - 1) ? '0 : check_q + 1'b1;
     end
   end
@@ -165,6 +189,7 @@ module evb_watermarks
   assign newest_open_o = newest_open_q;
   assign newest_accepted_o = newest_accepted_q;
   assign newest_processed_o = newest_processed_q;
+  assign expire_quarters_o = expire_q;
 
   // Registers never move backwards
   for (genvar c = 0; c < NumClasses; c++) begin : gen_checks
@@ -185,6 +210,10 @@ module evb_watermarks
                     $past(newest_open_q[c].id), newest_open_q[c].id
                 ))
   end
+  // A single step never expires the quarter it ends in or the one before it
+  `EVB_ASSERT(ExpireBehindOnly, $past(seen_valid_i == '0)
+                                && newest_seen_q.valid |-> !expire_q[id_quarter(newest_seen_q.id
+                                )] && !expire_q[id_quarter(newest_seen_q.id)-quarter_t'(1)])
   `EVB_ASSERT(ProcessedMonotonic, $past(newest_processed_q.valid)
                                   && newest_processed_q.valid && !$past(clear_i) |-> !id_newer(
                                   $past(newest_processed_q.id), newest_processed_q.id))

@@ -10,6 +10,9 @@ module evb_way_state
     input logic rst_ni,
     input logic clear_tombs_i,
 
+    // Quarters whose tombstones expire
+    input quarter_mask_t expire_quarters_i,
+
     // Open or drop from the ID lane
     input tag_write_t write_i,
 
@@ -28,31 +31,38 @@ module evb_way_state
   cam_entry_t [NumCamEntries-1:0] cam_d;
   cam_entry_t [NumCamEntries-1:0] cam_q;
   logic [NumCamEntries-1:0] cam_valid_q;
+  logic tomb_expired;
   tag_entry_t [NumCamEntries-1:0] cam_entry_q;
 
   // Next state of every way and entry
   always_comb begin
     way_status_d = way_status_q;
     cam_d = cam_q;
+    tomb_expired = 1'b0;
 
-    if (clear_tombs_i) begin
-      for (int unsigned s = 0; s < NumSets; s++) begin
-        for (int unsigned w = 0; w < NumWays; w++) begin
-          if (way_status_q[s][w].state == WayTomb) begin
-            way_status_d[s][w] = '{state: WayFree, reason: CloseCompleted};
-          end
+    // Free tombstones on a run start and once the newest ID has left them behind
+    for (int unsigned s = 0; s < NumSets; s++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        if (way_status_q[s][w].state == WayTomb &&
+            (clear_tombs_i || expire_quarters_i[way_status_q[s][w].quarter])) begin
+          way_status_d[s][w] = '{state: WayFree, reason: CloseCompleted, quarter: '0};
+          tomb_expired = tomb_expired || !clear_tombs_i;
         end
       end
     end
 
+    // Retire to a tombstone, or to a free way when the newest ID has already
+    // left the event's ID behind. A tombstone written then would see no later
+    // step that marks its quarter, and would outlive the wrap.
     for (int unsigned slot = 0; slot < NumCommitSlots; slot++) begin
       if (retire_valid_i[slot]) begin
         if (retire_i[slot].location.in_cam) begin
           cam_d[retire_i[slot].location.cam].valid = 1'b0;
         end else begin
           way_status_d[retire_i[slot].location.set][retire_i[slot].location.way] = '{
-              state: WayTomb,
-              reason: retire_i[slot].reason
+              state: expire_quarters_i[retire_i[slot].quarter] ? WayFree : WayTomb,
+              reason: retire_i[slot].reason,
+              quarter: retire_i[slot].quarter
           };
         end
       end
@@ -63,13 +73,15 @@ module evb_way_state
         cam_d[write_i.location.cam] = '{valid: 1'b1, entry: write_i.entry};
       end else if (write_i.tomb) begin
         way_status_d[write_i.location.set][write_i.location.way] = '{
-            state: WayTomb,
-            reason: CloseDropped
+            state: expire_quarters_i[id_quarter(write_i.entry.event_id)] ? WayFree : WayTomb,
+            reason: CloseDropped,
+            quarter: id_quarter(write_i.entry.event_id)
         };
       end else begin
         way_status_d[write_i.location.set][write_i.location.way] = '{
             state: WayOpen,
-            reason: CloseCompleted
+            reason: CloseCompleted,
+            quarter: '0
         };
       end
     end
@@ -124,6 +136,8 @@ module evb_way_state
   `EVB_ASSERT(
       OpenCamFree,
       write_i.valid && write_i.location.in_cam |-> !write_i.tomb && !cam_q[write_i.location.cam].valid)
+
+  `EVB_COVER(TombstoneExpires, tomb_expired)
 
   // Retires hit an open way or a valid entry
   for (genvar slot = 0; slot < NumCommitSlots; slot++) begin : gen_retire_checks
