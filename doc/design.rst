@@ -191,14 +191,16 @@ decide sees them without a bypass. A retire is a direct write of the way
 state. Only the opening lane of the building mode writes rows.
 
 A tombstone keeps the top two bits of its ID (its quarter of the ID space)
-in the way state. The newest ID that any header or accept has carried moves
-in two steps per cycle, first by the header and then by the accept, and each
-step is less than 2^31. For each step the watermark block marks the quarters
-two and three behind the new value, and registers the marks. A tombstone in a
-marked quarter becomes free in the next cycle. That happens once the newest
-ID is between 2^30 and 2^31 past the tombstone's ID, and the newest ID cannot
-come round to that ID without such a step, so a returning ID never hits a
-stale tombstone. The lookup needs no change, because a freed way is a miss.
+in the way state. The newest ID moves in two steps per cycle, first by the
+header and then by the accept, and each step is less than 2^31. After each
+step the watermark block marks the two quarters that are two and three
+quarters behind the new value, and registers the marks. In the next cycle
+every tombstone in a marked quarter becomes free, and a retire or a lossy
+drop into a marked quarter writes a free way instead of a tombstone. The
+first step that takes the newest ID two quarters past a tombstone's quarter
+comes no later than a move of 2^31 past its ID, and the newest ID cannot come
+round to that ID without such a step, so a returning ID meets no stale
+tombstone. The lookup needs no change, because a freed way is a miss.
 
 The lane is split into these modules:
 

@@ -478,8 +478,8 @@ its timer. A fragment header is matched against the open events by event ID.
 * An accept whose ID is not newer than the newest accepted ID of its class is
   rejected, counted and recorded. So is an accept whose ID is that of an open
   event or of a remembered event (see `Late fragments`_), whatever their
-  classes. An accept that a lossy class refuses for space still counts as
-  that class's newest accepted ID.
+  classes. A rejected accept does not move its class's newest accepted ID,
+  and an accept that a lossy class refuses for space does.
 
 Data-driven mode
 ~~~~~~~~~~~~~~~~
@@ -543,32 +543,38 @@ counted and dropped and never reopens an event. A fragment that was accepted
 into an open event but ends after the event closed is late as well. It is
 counted and its stored data is freed.
 
-The table also remembers recently closed events, and events that a lossy
-class refused at open, each with its ID and class. A header with the ID of a
+The block also keeps the newest ID: the newest event ID that any looked-up
+header or any accept has carried. It takes the IDs of one cycle one at a time,
+in an order it chooses, and each moves the newest ID forward if it is newer.
+
+The table remembers recently closed events, and events that a lossy class
+refused at open, each with its ID and class. A header with the ID of a
 remembered event is dropped whatever its class field, and it is counted under
 the remembered event's class: as late, or as a fragment of a refused event.
-The table forgets a remembered event in two ways:
+An accept with that ID is rejected (see `Trigger-driven mode`_). The table
+forgets a remembered event in two ways:
 
-* An open takes a table entry that holds no event before one that holds a
-  remembered event, and takes the latter only when its set (4 entries) has no
-  free one.
-* The table forgets the event once the newest event ID that any header or
-  accept has carried has moved 2^31 past the remembered ID, and it can forget
-  it once that ID has moved more than 2^30 past it.
+* An open uses the entry of a remembered event only when every entry of its
+  set (4 per set) holds an open or a remembered event. The overflow entries
+  hold open events only.
+* The table forgets the event no later than 2 cycles after the newest ID has
+  moved 2^31 past its ID since its close, and it can forget it once the newest
+  ID has moved more than 2^30 past it at any time.
 
-So an ID that comes round again after the 2^32 IDs wrap never meets its old
-event. Because the sets are not specified, whether a header meets a
-remembered event under load is free, and a test must accept either outcome
-where the watermark of the header's class gives a different one.
+So an ID that comes round again after the 2^32 IDs wrap does not meet its old
+event. The sets are not specified, so a test can count on a remembered event
+being kept only while fewer than four other events have opened since the last
+reset or run start. Otherwise the outcome is free and the test must accept
+both.
 
-Watermarks, the newest accept and newest opened IDs, the record of recently
-closed events and each port's previous ID are cleared by reset and by the
+Watermarks, the newest accept and newest opened IDs, the newest ID, the
+remembered events and each port's previous ID are cleared by reset and by the
 start-of-run command (``CTRL.RUN_START``). A configuration load leaves them
 unchanged. After reset or a run start a class has no watermark, so no ID of
 that class is late until one of its events closes. A class's watermark,
 newest accepted ID and newest opened ID are also cleared once they are more
-than 2^30 older than the newest event ID that any header or accept has
-carried, so a class that has been idle for a long time is not left behind.
+than 2^30 older than the newest ID, so a class that has been idle for a long
+time is not left behind.
 The block checks one class per cycle, so this takes at most 4 cycles, and a
 header or accept judged in those cycles can see the register cleared or not.
 A close or an advance in the cycle of the check wins over the clear.
