@@ -263,3 +263,96 @@ written. Every case below uses an ID-ordered class in data-driven mode.
        one class per cycle. The move of the watermark to the looked-up ID is
        removed.
      - ``event_table/event_table_out_of_order``, ``tb/watermark_reset``
+
+Review of remembered events across the ID wrap
+----------------------------------------------
+
+A tombstone used to stay in its way until an open needed it, so an ID that
+came round after 2^32 IDs could meet the tombstone of its old event and be
+dropped. The first remedy judged a tombstone by its class's watermark. Its
+review found the faults in the first seven rows, and the remedy was replaced
+by an expiry on the newest ID's quarter of the ID space, which a second
+reader reviewed (the remaining rows). Both reviews read only the
+requirements and the changed text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Data-driven, two classes on one ID sequence. A tombstone of class B
+       stops counting once B's watermark is 2^31 past it, and counts again
+       when the watermark comes round. ID X returns as a class A event,
+       B closes X + 1 first, and every header of X is dropped as late.
+     - High
+     - The watermark rule is replaced. A tombstone is freed for good once the
+       newest ID is two or three quarters past it.
+     - ``tb/id_wrap_tombstone``
+   * - A class's watermark is cleared by the 2^30 rule through another
+       class's IDs, its recent tombstones stop counting, and a fragment of
+       a timed-out event reopens it.
+     - Medium
+     - Tombstones no longer depend on watermarks. They live until the newest
+       ID is more than 2^30 past them.
+     - ``event_table/event_table_tomb_expiry``
+   * - The three documents disagreed on whether an ID exactly 2^31 from the
+       watermark was covered.
+     - Medium
+     - The rule that caused it is gone, and each rule is stated once.
+     - Specification change only.
+   * - A refused lossy event's tombstone did not make an accept of its ID
+       rejected, so the accept could open and one ID could sit in two ways.
+     - Medium
+     - An accept with the ID of any remembered event is rejected.
+     - ``event_table/event_table_tomb_expiry``
+   * - Whether the table still remembers an event depends on the
+       unspecified sets, so a model could not predict the outcome of a
+       header with another class field.
+     - Medium
+     - The specification states when a test can count on a remembered event
+       and leaves the outcome free otherwise.
+     - Specification change only.
+   * - An open placed by the way of a stale tombstone hit could overwrite an
+       event that an open of another ID had just put in that way.
+     - Medium
+     - Placement by the hit was dropped with the watermark rule. A freed way
+       is a miss, and an open takes a way from the way state of its cycle.
+     - ``event_table/event_table_back_to_back``
+   * - The specification left open whether a close or the 2^30 clear of a
+       watermark wins in one cycle, and whether a lossy refusal moves the
+       watermark.
+     - Low
+     - Both are stated: a close or an advance wins, and a refusal moves the
+       watermark.
+     - Specification change only.
+   * - A header and an accept about 2^31 apart in one cycle move the newest
+       ID round the ID space, and an accept of a returning ID decided in
+       that cycle or the next still meets the old tombstone.
+     - Medium
+     - The marks are registered, so the specification lets a header or
+       accept within 2 cycles of the move meet the old event. IDs that far
+       apart in one cycle are outside normal trigger use.
+     - Specification change only.
+   * - An event whose quarter the newest ID passed while it was open retires
+       after the marks were applied, and its tombstone is never freed.
+     - Medium
+     - Marks are made every cycle from the newest ID as well as at each
+       step, and a retire or lossy drop into a marked quarter leaves a free
+       way. The specification counts only the moves after the close.
+     - ``event_table/event_table_tomb_expiry``
+   * - A corrupted header ID that passes the header check and lies far ahead
+       moves the newest ID, frees tombstones and clears watermarks, so in
+       data-driven mode a late fragment of a sent event can open it again.
+     - Medium
+     - None in this change. The watermark clear has the same exposure, and
+       a header ID far ahead already blocks its class in data-driven mode.
+       Listed in the known issues.
+     - None
+   * - The newest ID, the order of the IDs of one cycle, the overflow
+       entries and the effect of a rejected accept were not stated.
+     - Low
+     - Stated in the specification.
+     - Specification change only.
