@@ -121,6 +121,7 @@ module tb_evb_event_table;
   int unsigned rng_state = 1;
   int errors = 0;
   logic [C-1:0] admit_next = '1;
+  logic [C-1:0] admit_at[int];
   bit auto_commit = 1'b1;
   bit auto_sched = 1'b1;
   bit auto_close = 1'b1;
@@ -176,6 +177,9 @@ module tb_evb_event_table;
     int cls;
     close_reason_e reason;
     bit certain;
+    longint moved;
+    int forget_after;
+    bit opened;
   } tomb_t;
 
   typedef struct {
@@ -196,6 +200,7 @@ module tb_evb_event_table;
   model_reg_t newest_accepted[C];
   model_reg_t newest_processed;
   model_reg_t newest_seen;
+  int opens_since_start;
 
   // Out-of-order places, as the lane counts them
   typedef struct {
@@ -276,8 +281,11 @@ module tb_evb_event_table;
     if (r.valid && newest.valid && d > 32'h4000_0000 && d < 32'h8000_0000) r.valid = 1'b0;
   endfunction
 
-  function automatic void see_id(event_id_t id);
-    if (!newest_seen.valid || newer(id, newest_seen.id)) newest_seen = '{valid: 1'b1, id: id};
+  function automatic void see_id(event_id_t id, int at);
+    if (!newest_seen.valid || newer(id, newest_seen.id)) begin
+      if (newest_seen.valid) move_tombs(longint'(event_id_t'(id - newest_seen.id)), at);
+      newest_seen = '{valid: 1'b1, id: id};
+    end
     for (int c = 0; c < C; c++) begin
       clear_stale(watermark[c], newest_seen);
       clear_stale(newest_open[c], newest_seen);
@@ -427,8 +435,72 @@ module tb_evb_event_table;
     low   = admit && (free_min > reserve_high) && (way || cam);
   endfunction
 
+  // How far the newest ID is past a tombstone written now
+  function automatic longint moved_at_write(event_id_t id);
+    if (!newest_seen.valid || newer(id, newest_seen.id)) return 0;
+    return longint'(event_id_t'(newest_seen.id - id));
+  endfunction
+
+  // A tombstone that the newest ID has moved more than 2^30 past may be forgotten
+  function automatic bit tomb_limbo(tomb_t tomb);
+    return tomb.moved > longint'(32'h4000_0000);
+  endfunction
+
+  // Whether a header or accept surely meets a tombstone
+  // The sets are not specified, so a remembered event is kept for sure only while fewer
+  // than four other events have opened since the last reset or run start.
+  function automatic bit tomb_sure(tomb_t tomb);
+    return tomb.certain && !tomb_limbo(tomb) && opens_since_start - int'(tomb.opened) < NumWays;
+  endfunction
+
+  // Remove a tombstone entry and free its way if it surely held one
+  function automatic void drop_tomb_entry(int set, int i);
+    bit certain;
+    certain = tombs[set][i].certain;
+    tombs[set].delete(i);
+    if (certain) begin
+      tomb_count[set]--;
+      free_ways[set]++;
+    end else if (tomb_count[set] > tombs[set].size()) begin
+      free_ways[set] += tomb_count[set] - tombs[set].size();
+      tomb_count[set] = tombs[set].size();
+    end
+  endfunction
+
+  // Forget the entries of an ID that the lookup no longer holds
+  function automatic void forget_tombs(int set, event_id_t id);
+    for (int i = tombs[set].size() - 1; i >= 0; i--) begin
+      if (tombs[set][i].key == key_of(id)) drop_tomb_entry(set, i);
+    end
+  endfunction
+
+  // Move the tombstones with the newest ID
+  // A tombstone the newest ID has passed by 2^31 is forgotten within 2 cycles.
+  function automatic void move_tombs(longint step, int at);
+    for (int set = 0; set < S; set++) begin
+      for (int i = 0; i < tombs[set].size(); i++) begin
+        tombs[set][i].moved += step;
+        if (tombs[set][i].moved >= longint'(32'h8000_0000) && tombs[set][i].forget_after < 0) begin
+          tombs[set][i].forget_after = at + 2;
+        end
+      end
+    end
+  endfunction
+
+  // Forget the tombstones whose time is up before a decide cycle
+  function automatic void purge_tombs(int at);
+    for (int set = 0; set < S; set++) begin
+      for (int i = tombs[set].size() - 1; i >= 0; i--) begin
+        if (tombs[set][i].forget_after >= 0 && at > tombs[set][i].forget_after) begin
+          drop_tomb_entry(set, i);
+        end
+      end
+    end
+  endfunction
+
   // Place an event in its set or the CAM
   function automatic void place(int h, int set);
+    forget_tombs(set, mh[h].id);
     if (free_ways[set] > 0) begin
       free_ways[set]--;
       open_ways[set]++;
@@ -448,6 +520,7 @@ module tb_evb_event_table;
   function automatic void tomb_drop(int c, event_id_t id);
     int set;
     set = int'(id % S);
+    forget_tombs(set, id);
     if (free_ways[set] > 0) begin
       free_ways[set]--;
     end else if (tomb_count[set] > 0) begin
@@ -457,7 +530,8 @@ module tb_evb_event_table;
       return;
     end
     tomb_count[set]++;
-    tombs[set].push_back('{key: key_of(id), cls: c, reason: CloseDropped, certain: 1'b1});
+    tombs[set].push_back('{key: key_of(id), cls: c, reason: CloseDropped, certain: 1'b1,
+                           moved: moved_at_write(id), forget_after: -1, opened: 1'b0});
   endfunction
 
   function automatic void open_handle(int h, int c, event_id_t id, bcid_t bcid, int at);
@@ -492,6 +566,7 @@ module tb_evb_event_table;
     place(h, mh[h].set);
     open_events[key_of(id)] = h;
     exp_opened[c]++;
+    opens_since_start++;
     exp_hold[c]++;
   endfunction
 
@@ -514,6 +589,7 @@ module tb_evb_event_table;
     hdr_req_t req;
     int sent;
     int first_sent;
+    int not_before;
   } pending_hdr_t;
 
   pending_hdr_t header_queue[$];
@@ -522,6 +598,8 @@ module tb_evb_event_table;
   trig_word_t trig_sent[$];
   hdr_rsp_t last_rsp[P];
   int last_rsp_cycle[P];
+  int last_sent_cycle[P];
+  int last_accept_decide = -1;
   int responses = 0;
   int first_rsp_cycle = -1;
   int last_any_rsp_cycle = -1;
@@ -564,6 +642,7 @@ module tb_evb_event_table;
   expected_close_t expected_closes[$];
 
   bit committed[H];
+  int commit_cycle_of[H];
   bit walk_taken = 1'b0;
   walk_job_t walk_taken_job;
   port_mask_t driven_close_valid;
@@ -616,7 +695,8 @@ module tb_evb_event_table;
     req = item.req;
     c   = req.cls;
     set = int'(req.event_id % S);
-    see_id(req.event_id);
+    purge_tombs(at);
+    see_id(req.event_id, at);
     return_places(at);
 
     tomb_certain  = 1'b0;
@@ -626,7 +706,7 @@ module tb_evb_event_table;
     for (int i = 0; i < tombs[set].size(); i++) begin
       if (tombs[set][i].key == key_of(req.event_id)) begin
         tomb_possible = 1'b1;
-        tomb_certain  = tombs[set][i].certain;
+        tomb_certain  = tomb_sure(tombs[set][i]);
         tomb_reason   = tombs[set][i].reason;
         tomb_cls      = tombs[set][i].cls;
       end
@@ -709,7 +789,8 @@ module tb_evb_event_table;
         return;
       end
 
-      // Take the tombstone as replaced from here on
+      // Take the tombstone as replaced or forgotten from here on
+      forget_tombs(set, req.event_id);
       c = req.cls;
       share = cfg.cls[c].frag_max_cells;
       grant = needed > share ? share : needed;
@@ -816,7 +897,8 @@ module tb_evb_event_table;
     c = word.cls;
     set = int'(word.event_id % S);
     what = $sformatf("accept id %h cls %0d", word.event_id, c);
-    see_id(word.event_id);
+    purge_tombs(at);
+    see_id(word.event_id, at);
     accepts_processed++;
     exp_accepts[c]++;
     if (cfg.mode == ModeData) begin
@@ -825,8 +907,10 @@ module tb_evb_event_table;
     hit = open_events.exists(key_of(word.event_id));
     for (int i = 0; i < tombs[set].size(); i++) begin
       if (tombs[set][i].key == key_of(word.event_id)) begin
-        // A tombstone that may have been replaced allows the rejection as well
-        if (tombs[set][i].certain || stat.accept_rejected) hit = 1'b1;
+        // A tombstone that may have been replaced or forgotten allows the rejection as well
+        if (tomb_sure(tombs[set][i]) || stat.accept_rejected) begin
+          hit = 1'b1;
+        end
       end
     end
     if (hit || (newest_accepted[c].valid && !newer(word.event_id, newest_accepted[c].id))) begin
@@ -874,6 +958,7 @@ module tb_evb_event_table;
     h = item.handle;
     c = mh[h].cls;
     expected = cfg.cls[c].expected_enabled;
+    commit_cycle_of[h] = commit_cycle;
 
     // An expiry that finds every expected port received is a completion
     timed_out = item.timed_out && ((mh[h].done & expected) != expected);
@@ -944,8 +1029,8 @@ module tb_evb_event_table;
       open_ways[set]--;
       tomb_count[set]++;
       tombs[set].push_back('{key: key_of(mh[h].id), cls: c,
-                           reason: mh[h].timed_out ? CloseTimedOut : CloseCompleted, certain: 1'b1
-                           });
+                           reason: mh[h].timed_out ? CloseTimedOut : CloseCompleted, certain: 1'b1,
+                           moved: moved_at_write(mh[h].id), forget_after: -1, opened: 1'b1});
     end
     advance(watermark[c], mh[h].id);
   endtask
@@ -998,6 +1083,7 @@ module tb_evb_event_table;
     end
     newest_processed  = '{default: 0};
     newest_seen = '{default: 0};
+    opens_since_start = 0;
     accepts_processed = 0;
     places_free = NumSideEntries;
     places_returning.delete();
@@ -1027,7 +1113,8 @@ module tb_evb_event_table;
   endtask
 
   // Environment actions
-  task automatic send_header(int port, event_id_t id, int cls, int length, bcid_t bcid = 12'h123);
+  task automatic send_header(int port, event_id_t id, int cls, int length, bcid_t bcid = 12'h123,
+                             int delay = 0);
     pending_hdr_t item;
     item.req = '{
         port: port_t'(port),
@@ -1039,6 +1126,7 @@ module tb_evb_event_table;
     };
     item.sent = -1;
     item.first_sent = -1;
+    item.not_before = cycle + delay;
     header_queue.push_back(item);
   endtask
 
@@ -1069,6 +1157,7 @@ module tb_evb_event_table;
 
   bit run_start_next = 1'b0;
   bit run_start_driven = 1'b0;
+  int run_start_cycle = -1;
 
   task automatic run_start_pulse();
     run_start_next = 1'b1;
@@ -1089,6 +1178,7 @@ module tb_evb_event_table;
     end
     newest_processed = '{default: 0};
     newest_seen = '{default: 0};
+    opens_since_start = 0;
   endfunction
 
   task automatic wait_cycles(int n);
@@ -1184,7 +1274,10 @@ module tb_evb_event_table;
     if (accept_count != previous_accept_count) begin
       if (accept_count != previous_accept_count + 1'b1) fail("accept count jumped");
       if (trig_sent.size() == 0) fail("accept processed that was never sent");
-      else model_accept(trig_sent.pop_front(), d);
+      else begin
+        model_accept(trig_sent.pop_front(), d);
+        last_accept_decide = d;
+      end
     end else if (open_valid && cfg.mode == ModeTrigger) begin
       fail("open without an accept");
     end
@@ -1342,8 +1435,13 @@ module tb_evb_event_table;
     driven_sched_valid = 1'b0;
     driven_walk_done_valid = 1'b0;
     run_start_driven = run_start_next && rst_n;
+    if (run_start_driven) run_start_cycle = cycle;
     run_start <= run_start_driven;
     run_start_next = 1'b0;
+    if (admit_at.exists(cycle)) begin
+      admit_next = admit_at[cycle];
+      admit_at.delete(cycle);
+    end
     admit_history[cycle] = admit_next;
     admit_ok <= admit_next;
     // Count releases as admission would, including its own ledger returns
@@ -1378,18 +1476,19 @@ module tb_evb_event_table;
           end
         end
         if (wake) begin
-          header_queue.push_back('{req: r.req, sent: -1, first_sent: r.first_sent});
+          header_queue.push_back('{req: r.req, sent: -1, first_sent: r.first_sent, not_before: 0});
           retries.delete(i);
           break;
         end
       end
     end
 
-    // One header per cycle
-    if (header_queue.size() > 0 && hdr_ready) begin
+    // One header per cycle, none ahead of its cycle
+    if (header_queue.size() > 0 && hdr_ready && cycle >= header_queue[0].not_before) begin
       pending_hdr_t item;
       item = header_queue.pop_front();
       item.sent = cycle;
+      last_sent_cycle[item.req.port] = cycle;
       if (item.first_sent < 0) item.first_sent = cycle;
       hdr_valid <= 1'b1;
       hdr <= item.req;
