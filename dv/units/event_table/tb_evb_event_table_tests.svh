@@ -526,6 +526,512 @@ task automatic test_out_of_order_wrap();
   drain();
 endtask
 
+// Tombstone tests: classes 0 to 2 lossless, class 3 lossy, every class expecting ports 0 to 3
+localparam int TombPorts = 4;
+
+task automatic tomb_config(build_mode_e mode);
+  set_config(mode, 4'b0111, '0, '0, 4);
+  for (int c = 0; c < C; c++) begin
+    cfg.cls[c].expected = port_mask_t'((1 << TombPorts) - 1);
+    cfg.cls[c].expected_enabled = port_mask_t'((1 << TombPorts) - 1);
+    cfg.cls[c].max_event_cells = cell_count_t'(TombPorts * 4);
+  end
+endtask
+
+// Close every event and start a new run
+// A remembered event is kept for sure only while fewer than four other events have opened
+// since the run start, so each case that counts on one starts a run of its own.
+task automatic tomb_fresh_run();
+  drain();
+  close_all();
+  drain();
+  run_start_pulse();
+endtask
+
+// Open, complete and close one event from ports 0 to 3
+task automatic tomb_event(event_id_t id, int cls);
+  $display("tombstone: event %h of class %0d opened, completed and closed", id, cls);
+  if (cfg.mode == ModeTrigger) send_accept(id, cls);
+  for (int p = 0; p < TombPorts; p++) send_header(p, id, cls, 16);
+  drain();
+  for (int p = 0; p < TombPorts; p++) expect_rsp(p, DispAccept);
+  if (open_events.exists(key_of(id))) fail($sformatf("event %h did not close", id));
+endtask
+
+// Send the missing ports of an open event so that it completes
+task automatic tomb_complete(event_id_t id, int first_port);
+  for (int p = first_port; p < TombPorts; p++) send_header(p, id, 0, 16);
+  drain();
+endtask
+
+function automatic int total_opened();
+  int n = 0;
+  for (int c = 0; c < C; c++) n += got_opened[c];
+  return n;
+endfunction
+
+function automatic int total_rejected();
+  int n = 0;
+  for (int c = 0; c < C; c++) n += got_rejected[c];
+  return n;
+endfunction
+
+// The first of two headers opened the event under a class and the second joined it
+task automatic expect_open_join(int first, int second, event_id_t id, int cls, int opened_before);
+  expect_rsp(first, DispAccept);
+  expect_rsp(second, DispAccept);
+  if (last_rsp[second].handle != last_rsp[first].handle) begin
+    fail($sformatf("id %h: port %0d got handle %0d, port %0d handle %0d", id, first,
+                   last_rsp[first].handle, second, last_rsp[second].handle));
+  end
+  if (total_opened() != opened_before + 1) begin
+    fail($sformatf("id %h: %0d opens, expected one", id, total_opened() - opened_before));
+  end
+  if (!open_events.exists(key_of(id))) begin
+    fail($sformatf("id %h is not open", id));
+  end else if (mh[open_events[key_of(id)]].cls != cls) begin
+    fail($sformatf("id %h opened as class %0d, expected %0d", id, mh[open_events[key_of(id)]].cls,
+                   cls));
+  end
+endtask
+
+// Fail unless every offset from 1 to 4 was reached
+function automatic void expect_offsets(string what, bit reached[int]);
+  for (int k = 1; k <= 4; k++) begin
+    if (!reached.exists(k)) fail($sformatf("%s: offset %0d not reached", what, k));
+  end
+endfunction
+
+// A header of a closed ID decided around the retire and watermark update of its close
+// Offsets count decide cycles from the retire, so offset 1 is the first decide after it.
+task automatic test_tomb_close_race();
+  bit reached[int];
+  $display("tomb_close_race: header of a timed-out ID around its close, data-driven");
+  tomb_config(ModeData);
+  for (int field = 0; field < 2; field++) begin
+    for (int step = -2; step <= 8; step++) begin
+      event_id_t id;
+      int h, offset, late_field;
+      id = 32'h0000_2000 + event_id_t'(32 * field + step + 2);
+      tomb_fresh_run();
+      send_header(0, id, 0, 16);
+      wait_cycles(8);
+      expect_rsp(0, DispAccept);
+      h = last_rsp[0].handle;
+      late_field = got_late[field];
+      commit_handle(h, 1'b1, 8);
+      send_header(1, id, field, 16, 12'h123, 4 + step);
+      wait_cycles(30);
+      offset = last_rsp_cycle[1] - 1 - (commit_cycle_of[h] + 2);
+      $display("tomb_close_race: id %h class field %0d decided at retire %0d, disp %0d reason %0d",
+               id, field, offset, last_rsp[1].disp, last_rsp[1].reason);
+      reached[offset] = 1'b1;
+      if (offset >= 1) begin
+        expect_rsp(1, DispDrop, DropLate);
+        if (field != 0 && got_late[field] != late_field) fail("late counted under the class field");
+      end
+      if (open_events.exists(key_of(id))) fail($sformatf("id %h opened again", id));
+    end
+  end
+  expect_offsets("tomb_close_race", reached);
+endtask
+
+// The same in trigger-driven mode, for a header of another class and an accept of another class
+task automatic test_tomb_close_race_trigger();
+  bit header_reached[int];
+  bit accept_reached[int];
+  $display("tomb_close_race_trigger: header and accept of a closed ID around its close");
+  tomb_config(ModeTrigger);
+  for (int step = -2; step <= 8; step++) begin
+    event_id_t id;
+    int h, offset, late_field;
+    id = 32'h0000_3000 + event_id_t'(4 * (step + 2));
+    tomb_fresh_run();
+    send_accept(id, 0);
+    send_header(0, id, 0, 16);
+    wait_cycles(12);
+    expect_rsp(0, DispAccept);
+    h = last_rsp[0].handle;
+    late_field = got_late[1];
+    commit_handle(h, 1'b1, 8);
+    send_header(1, id, 1, 16, 12'h123, 4 + step);
+    wait_cycles(30);
+    offset = last_rsp_cycle[1] - 1 - (commit_cycle_of[h] + 2);
+    $display("tomb_close_race_trigger: header id %h decided at retire %0d, disp %0d reason %0d",
+             id, offset, last_rsp[1].disp, last_rsp[1].reason);
+    header_reached[offset] = 1'b1;
+    if (offset >= 1) begin
+      expect_rsp(1, DispDrop, DropLate);
+      if (got_late[1] != late_field) fail("late counted under the class field");
+    end
+    drain();
+  end
+  for (int step = 0; step <= 10; step++) begin
+    event_id_t id;
+    int h, offset, rejected;
+    id = 32'h0000_3100 + event_id_t'(4 * step);
+    tomb_fresh_run();
+    send_accept(id, 0);
+    send_header(0, id, 0, 16);
+    wait_cycles(12);
+    expect_rsp(0, DispAccept);
+    h = last_rsp[0].handle;
+    rejected = total_rejected();
+    commit_handle(h, 1'b1, 8);
+    wait_cycles(step);
+    send_accept(id, 1);
+    wait_cycles(30);
+    offset = last_accept_decide - (commit_cycle_of[h] + 2);
+    $display("tomb_close_race_trigger: accept id %h class 1 decided at retire %0d", id, offset);
+    accept_reached[offset] = 1'b1;
+    if (total_rejected() != rejected + 1) fail($sformatf("accept of closed id %h not rejected", id));
+    if (open_events.exists(key_of(id))) fail($sformatf("id %h opened again", id));
+    drain();
+  end
+  expect_offsets("tomb_close_race_trigger headers", header_reached);
+  expect_offsets("tomb_close_race_trigger accepts", accept_reached);
+endtask
+
+// A lossy event refused at open, then headers of other ports in the next cycles
+task automatic test_tomb_refused();
+  int base;
+  $display("tomb_refused: refused open, admission back for the following headers");
+  tomb_config(ModeData);
+  for (int gap = 1; gap <= 4; gap++) begin
+    event_id_t id;
+    int opened;
+    id = 32'h0000_4000 + event_id_t'(8 * gap);
+    tomb_fresh_run();
+    opened = total_opened();
+    admit_next = 4'b0111;
+    base = cycle;
+    send_header(0, id, 3, 16, 12'h123, 2);
+    admit_at[base+7] = '1;
+    send_header(1, id, 3, 16, 12'h123, 2 + gap);
+    send_header(2, id, 0, 16, 12'h123, 2 + gap);
+    wait_cycles(gap + 20);
+    $display("tomb_refused: id %h, headers %0d and %0d cycles after the refused one", id,
+             last_sent_cycle[1] - last_sent_cycle[0], last_sent_cycle[2] - last_sent_cycle[0]);
+    if (admit_history[last_rsp_cycle[0]-1][3] || !admit_history[last_rsp_cycle[1]-1][3]) begin
+      fail("admission did not change between the two decides");
+    end
+    expect_rsp(0, DispDrop, DropRefused);
+    expect_rsp(1, DispDrop, DropRefused);
+    expect_rsp(2, DispDrop, DropRefused);
+    if (total_opened() != opened) fail($sformatf("refused id %h opened", id));
+    drain();
+  end
+
+  $display("tomb_refused: refused accept, then an accept and headers of other classes");
+  tomb_config(ModeTrigger);
+  for (int gap = 0; gap <= 2; gap++) begin
+    event_id_t id;
+    int opened, rejected;
+    id = 32'h0000_4100 + event_id_t'(8 * gap);
+    tomb_fresh_run();
+    opened = total_opened();
+    rejected = total_rejected();
+    admit_next = 4'b0111;
+    send_accept(id, 3);
+    wait_cycles(gap);
+    send_accept(id, 0);
+    send_header(0, id, 0, 16);
+    send_header(1, id, 3, 16);
+    wait_cycles(30);
+    admit_next = '1;
+    expect_rsp(0, DispDrop, DropRefused);
+    expect_rsp(1, DispDrop, DropRefused);
+    if (total_opened() != opened) fail($sformatf("refused id %h opened", id));
+    if (total_rejected() != rejected + 1) fail($sformatf("second accept of id %h not rejected", id));
+    drain();
+  end
+endtask
+
+// Forgotten tombstones: the returning ID opens once, and a back-to-back header joins it
+task automatic test_tomb_stale();
+  event_id_t x;
+  int opened;
+  tomb_config(ModeData);
+
+  $display("tomb_stale: IDs of another class step 2^30 round the ID space");
+  x = 32'h0000_5000;
+  tomb_event(x, 0);
+  for (int k = 0; k < 4; k++) tomb_event(x + 1 + event_id_t'(k) * 32'h4000_0000, 1);
+  opened = total_opened();
+  send_header(0, x, 0, 16);
+  send_header(1, x, 0, 16);
+  wait_cycles(12);
+  expect_open_join(0, 1, x, 0, opened);
+  tomb_complete(x, 2);
+
+  $display("tomb_stale: IDs of the same class step 2^30 - 1 round the ID space");
+  tomb_fresh_run();
+  x = 32'h8000_5005;
+  tomb_event(x, 0);
+  for (int k = 1; k <= 4; k++) tomb_event(x + event_id_t'(k) * 32'h3FFF_FFFF, 0);
+  opened = total_opened();
+  send_header(2, x, 0, 16);
+  send_header(3, x, 0, 16);
+  wait_cycles(12);
+  expect_open_join(2, 3, x, 0, opened);
+  tomb_complete(x, 0);
+
+  $display("tomb_stale: IDs 2^30 apart, the oldest forgotten, the reopen keeps the others");
+  tomb_fresh_run();
+  x = 32'h0000_500A;
+  for (int k = 0; k < 3; k++) tomb_event(x + event_id_t'(k) * 32'h4000_0000, 0);
+  opened = total_opened();
+  send_header(1, x, 0, 16);
+  send_header(0, x, 0, 16);
+  send_header(2, x + 32'h4000_0000, 1, 16);
+  send_header(3, x + 32'h8000_0000, 1, 16);
+  wait_cycles(14);
+  expect_open_join(1, 0, x, 0, opened);
+  expect_rsp(2, DispDrop, DropLate);
+  expect_rsp(3, DispDrop, DropLate);
+  tomb_complete(x, 2);
+endtask
+
+// Trigger-driven: the accept of a returning ID opens and its headers join
+task automatic test_tomb_stale_trigger();
+  event_id_t x;
+  int opened, rejected;
+  tomb_config(ModeTrigger);
+
+  $display("tomb_stale_trigger: IDs of another class step round, header in the accept cycle");
+  x = 32'h0000_6000;
+  tomb_event(x, 0);
+  for (int k = 0; k < 4; k++) tomb_event(x + 1 + event_id_t'(k) * 32'h4000_0000, 1);
+  opened = total_opened();
+  rejected = total_rejected();
+  send_accept(x, 0);
+  send_header(0, x, 0, 16);
+  send_header(1, x, 0, 16);
+  wait_cycles(30);
+  expect_open_join(0, 1, x, 0, opened);
+  if (total_rejected() != rejected) fail("accept of the returning id rejected");
+  tomb_complete(x, 2);
+
+  $display("tomb_stale_trigger: accept of another class while the tombstone counts");
+  tomb_fresh_run();
+  x = 32'h8000_6006;
+  tomb_event(x, 0);
+  rejected = total_rejected();
+  send_accept(x, 1);
+  wait_cycles(12);
+  if (total_rejected() != rejected + 1) fail("accept of a remembered id not rejected");
+
+  $display("tomb_stale_trigger: IDs of the same class step round, header a cycle after the accept");
+  for (int k = 1; k <= 4; k++) tomb_event(x + event_id_t'(k) * 32'h3FFF_FFFF, 0);
+  opened = total_opened();
+  rejected = total_rejected();
+  send_accept(x, 0);
+  send_header(2, x, 0, 16, 12'h123, 1);
+  send_header(3, x, 0, 16, 12'h123, 1);
+  wait_cycles(30);
+  expect_open_join(2, 3, x, 0, opened);
+  if (total_rejected() != rejected) fail("accept of the returning id rejected");
+  tomb_complete(x, 0);
+endtask
+
+// A header whose class field differs from the remembered event's class
+task automatic test_tomb_class_field();
+  event_id_t x;
+  int late0, late1, opened;
+  tomb_config(ModeData);
+
+  $display("tomb_class_field: remembered, late under the remembered class");
+  x = 32'h0000_7000;
+  tomb_event(x, 0);
+  tomb_event(x + 8, 0);
+  late0 = got_late[0];
+  late1 = got_late[1];
+  send_header(0, x, 1, 16);
+  send_header(1, x, 3, 16);
+  wait_cycles(12);
+  expect_rsp(0, DispDrop, DropLate);
+  expect_rsp(1, DispDrop, DropLate);
+  if (got_late[0] != late0 + 2 || got_late[1] != late1) begin
+    fail($sformatf("late counts %0d and %0d, expected %0d and %0d", got_late[0], got_late[1],
+                   late0 + 2, late1));
+  end
+
+  $display("tomb_class_field: newest ID 2^30 past, still remembered");
+  tomb_event(x + 32'h4000_0000, 2);
+  late0 = got_late[0];
+  send_header(2, x, 1, 16);
+  wait_cycles(12);
+  expect_rsp(2, DispDrop, DropLate);
+  if (got_late[0] != late0 + 1 || got_late[1] != late1) fail("late not counted under class 0");
+
+  $display("tomb_class_field: newest ID 1.5 times 2^30 past, either outcome");
+  tomb_event(x + 32'h6000_0000, 2);
+  send_header(3, x + 8, 1, 16);
+  wait_cycles(12);
+  $display("tomb_class_field: header of id %h answered disp %0d reason %0d", x + 8, last_rsp[3].disp,
+           last_rsp[3].reason);
+
+  $display("tomb_class_field: newest ID 2^31 past, forgotten, opens under its own class");
+  tomb_event(x + 32'h8000_0000, 2);
+  opened = total_opened();
+  send_header(0, x, 1, 16);
+  send_header(1, x, 0, 16);
+  wait_cycles(12);
+  expect_open_join(0, 1, x, 1, opened);
+  tomb_complete(x, 2);
+
+  $display("tomb_class_field: IDs of the remembered class step 2^30 twice");
+  tomb_fresh_run();
+  x = 32'h0000_7007;
+  tomb_event(x, 0);
+  tomb_event(x + 32'h4000_0000, 0);
+  late0 = got_late[0];
+  late1 = got_late[1];
+  send_header(0, x, 1, 16);
+  wait_cycles(12);
+  expect_rsp(0, DispDrop, DropLate);
+  if (got_late[0] != late0 + 1 || got_late[1] != late1) fail("late not counted under class 0");
+  tomb_event(x + 32'h8000_0000, 0);
+  opened = total_opened();
+  send_header(2, x, 1, 16);
+  send_header(3, x, 2, 16);
+  wait_cycles(12);
+  expect_open_join(2, 3, x, 1, opened);
+  tomb_complete(x, 0);
+endtask
+
+// A header of a remembered ID in the cycles after the newest ID has moved 2^31 past it
+// The table forgets within 2 cycles of the move, so the first two cycles allow either outcome.
+task automatic test_tomb_forget_race();
+  bit reached[int];
+  tomb_config(ModeData);
+  for (int gap = 1; gap <= 5; gap++) begin
+    event_id_t x;
+    int offset;
+    x = 32'h0000_9000 + event_id_t'(16 * gap);
+    tomb_fresh_run();
+    tomb_event(x, 0);
+    tomb_event(x + 1, 2);
+    send_header(0, x + 32'h8000_0000, 2, 16, 12'h123, 1);
+    send_header(1, x, 1, 16, 12'h123, 1 + gap);
+    wait_cycles(gap + 12);
+    offset = last_sent_cycle[1] - last_sent_cycle[0];
+    $display("tomb_forget_race: id %h %0d cycles behind id %h, disp %0d reason %0d", x, offset,
+             x + 32'h8000_0000, last_rsp[1].disp, last_rsp[1].reason);
+    reached[offset] = 1'b1;
+    expect_rsp(0, DispAccept);
+    if (offset > 2 || last_rsp[1].disp == DispAccept) begin
+      expect_rsp(1, DispAccept);
+      if (!open_events.exists(key_of(x)) || mh[open_events[key_of(x)]].cls != 1) begin
+        fail($sformatf("id %h did not open under class 1", x));
+      end
+    end else begin
+      expect_rsp(1, DispDrop, DropLate);
+    end
+  end
+  expect_offsets("tomb_forget_race", reached);
+endtask
+
+// Expiry cases: the boundary at 2^30, a refused event against an accept, and an event that
+// the newest ID passed while it was open
+task automatic test_tomb_expiry();
+  event_id_t x;
+  int h, late0, late1, opened, rejected;
+  tomb_config(ModeData);
+
+  $display("tomb_expiry: a timed-out event, the newest ID exactly 2^30 past it");
+  tomb_fresh_run();
+  x = 32'h0000_A000;
+  send_header(0, x, 0, 16);
+  wait_cycles(8);
+  h = last_rsp[0].handle;
+  commit_handle(h, 1'b1, 2);
+  drain();
+  tomb_event(x + 32'h2000_0000, 1);
+  tomb_event(x + 32'h4000_0000, 1);
+  late0 = got_late[0];
+  late1 = got_late[1];
+  send_header(1, x, 0, 16);
+  send_header(2, x, 1, 16);
+  wait_cycles(12);
+  expect_rsp(1, DispDrop, DropLate);
+  expect_rsp(2, DispDrop, DropLate);
+  if (got_late[0] != late0 + 2 || got_late[1] != late1) fail("late not counted under class 0");
+
+  $display("tomb_expiry: an event open while the newest ID passes 1.5 times 2^30");
+  tomb_fresh_run();
+  x = 32'h0000_A100;
+  send_header(0, x, 0, 16);
+  wait_cycles(8);
+  h = last_rsp[0].handle;
+  tomb_event(x + 32'h4000_0000, 1);
+  tomb_event(x + 32'h6000_0000, 1);
+  commit_handle(h, 1'b1, 2);
+  drain();
+  tomb_event(x + 32'h8000_0100, 1);
+  opened = total_opened();
+  send_header(1, x, 1, 16);
+  send_header(2, x, 0, 16);
+  wait_cycles(12);
+  expect_open_join(1, 2, x, 1, opened);
+  tomb_complete(x, 3);
+
+  $display("tomb_expiry: an accept of a refused event's ID in another class");
+  tomb_config(ModeTrigger);
+  tomb_fresh_run();
+  x = 32'h0000_A200;
+  admit_next = 4'b0111;
+  send_accept(x, 3);
+  wait_cycles(12);
+  admit_next = '1;
+  rejected = total_rejected();
+  opened = total_opened();
+  send_accept(x, 1);
+  wait_cycles(12);
+  if (total_rejected() != rejected + 1) fail("accept of a refused event's id not rejected");
+  if (total_opened() != opened) fail("accept of a refused event's id opened");
+endtask
+
+// A run start between the close of an ID and its returning headers
+task automatic test_tomb_run_start();
+  bit reached[int];
+  event_id_t x;
+  int opened;
+  x = 32'h0000_8000;
+  tomb_config(ModeData);
+  tomb_event(x, 0);
+  for (int delay = 2; delay <= 6; delay++) begin
+    int field, offset;
+    field = delay % 2;
+    $display("tomb_run_start: run start after the close, headers of class field %0d", field);
+    opened = total_opened();
+    run_start_next = 1'b1;
+    send_header(0, x, field, 16, 12'h123, delay);
+    send_header(1, x, 0, 16, 12'h123, delay);
+    wait_cycles(delay + 12);
+    offset = last_sent_cycle[0] - run_start_cycle;
+    $display("tomb_run_start: first header %0d cycles after the run start", offset);
+    reached[offset] = 1'b1;
+    expect_open_join(0, 1, x, field, opened);
+    tomb_complete(x, 2);
+    if (open_events.exists(key_of(x))) fail($sformatf("event %h did not close", x));
+  end
+  expect_offsets("tomb_run_start", reached);
+
+  $display("tomb_run_start: trigger-driven, accept of the closed ID after a run start");
+  tomb_config(ModeTrigger);
+  tomb_fresh_run();
+  tomb_event(x, 0);
+  opened = total_opened();
+  run_start_pulse();
+  send_accept(x, 0);
+  send_header(0, x, 1, 16);
+  send_header(1, x, 0, 16);
+  wait_cycles(30);
+  expect_open_join(0, 1, x, 0, opened);
+  tomb_complete(x, 2);
+endtask
+
 task automatic run_test();
   rst_n = 1'b0;
   wait_cycles(4);
@@ -543,6 +1049,15 @@ task automatic run_test();
     "out_of_order": test_out_of_order();
     "out_of_order_wrap": test_out_of_order_wrap();
     "random": test_random(3000);
+    "tomb_close_race": test_tomb_close_race();
+    "tomb_close_race_trigger": test_tomb_close_race_trigger();
+    "tomb_refused": test_tomb_refused();
+    "tomb_stale": test_tomb_stale();
+    "tomb_stale_trigger": test_tomb_stale_trigger();
+    "tomb_class_field": test_tomb_class_field();
+    "tomb_run_start": test_tomb_run_start();
+    "tomb_forget_race": test_tomb_forget_race();
+    "tomb_expiry": test_tomb_expiry();
     default: fail({"unknown test ", test_name});
   endcase
 endtask
