@@ -290,14 +290,15 @@ requirements and the changed text.
      - High
      - The watermark rule is replaced. A tombstone is freed for good once the
        newest ID is two or three quarters past it.
-     - ``tb/id_wrap_tombstone``
+     - ``event_table/event_table_tomb_class_field``,
+       ``event_table/event_table_tomb_stale``, ``tb/id_wrap_tombstone``
    * - A class's watermark is cleared by the 2^30 rule through another
        class's IDs, its recent tombstones stop counting, and a fragment of
        a timed-out event reopens it.
      - Medium
      - Tombstones no longer depend on watermarks. They live until the newest
        ID is more than 2^30 past them.
-     - ``event_table/event_table_tomb_expiry``
+     - ``event_table/event_table_tomb_expiry`` (at exactly 2^30)
    * - The three documents disagreed on whether an ID exactly 2^31 from the
        watermark was covered.
      - Medium
@@ -307,7 +308,8 @@ requirements and the changed text.
        rejected, so the accept could open and one ID could sit in two ways.
      - Medium
      - An accept with the ID of any remembered event is rejected.
-     - ``event_table/event_table_tomb_expiry``
+     - ``event_table/event_table_tomb_expiry``,
+       ``event_table/event_table_tomb_close_race_trigger``
    * - Whether the table still remembers an event depends on the
        unspecified sets, so a model could not predict the outcome of a
        header with another class field.
@@ -335,7 +337,7 @@ requirements and the changed text.
      - The marks are registered, so the specification lets a header or
        accept within 2 cycles of the move meet the old event. IDs that far
        apart in one cycle are outside normal trigger use.
-     - Specification change only.
+     - ``event_table/event_table_tomb_forget_race``
    * - An event whose quarter the newest ID passed while it was open retires
        after the marks were applied, and its tombstone is never freed.
      - Medium
