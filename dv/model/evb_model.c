@@ -301,30 +301,109 @@ int config_invalid(const model_config *config)
     return total > evb_model.num_cells;
 }
 
-/* Event lookup by run and ID */
+/* Unwrapped IDs
+ * Each 32-bit ID is turned into a sequence number relative to the newest ID
+ * that a header or accept of the run has carried, so that an ID that comes
+ * round again after the 2^32 IDs wrap is a new event. An ID exactly 2^31
+ * away is not newer, so it is taken as the older one. */
 
-static unsigned event_hash(int run, uint32_t id)
+long long model_unwrap(uint32_t id)
 {
-    uint32_t key = id * 2654435761u ^ (uint32_t)run * 40503u;
+    uint32_t ahead;
+
+    if (!evb_model.seen_valid) {
+        return (long long)id;
+    }
+    ahead = id - (uint32_t)evb_model.seen_newest;
+    if (ahead < 0x80000000u) {
+        return evb_model.seen_newest + (long long)ahead;
+    }
+    return evb_model.seen_newest - (ID_SPAN - (long long)ahead);
+}
+
+void model_note_seen(long long seq, long long cycle)
+{
+    seen_id *entry;
+
+    if (!evb_model.seen_valid || seq > evb_model.seen_newest) {
+        evb_model.seen_newest = seq;
+    }
+    evb_model.seen_valid = 1;
+    evb_model.seen = (seen_id *)model_grow(evb_model.seen, &evb_model.seen_capacity,
+                                           evb_model.seen_count + 1, sizeof(seen_id));
+    entry = &evb_model.seen[evb_model.seen_count++];
+    entry->run = evb_model.run;
+    entry->seq = seq;
+    entry->cycle = cycle;
+}
+
+/* Newest ID of a run seen in or before a cycle, -NEVER_CYCLE if none */
+long long model_newest_seen_by(int run, long long cycle)
+{
+    long long newest = -NEVER_CYCLE;
+    int index;
+
+    for (index = 0; index < evb_model.seen_count; index++) {
+        const seen_id *entry = &evb_model.seen[index];
+
+        if (entry->run == run && entry->cycle <= cycle && entry->seq > newest) {
+            newest = entry->seq;
+        }
+    }
+    return newest;
+}
+
+/* A remembered event still makes its ID late while the watermark of its class
+ * is valid and the same ID or newer. Its ID is at or behind that watermark, so
+ * this is while the watermark has moved less than 2^31 past it and lags the
+ * newest ID by no more than 2^30. */
+int remembered_counts(long long event_seq, long long watermark, long long newest)
+{
+    return watermark - event_seq < ID_HALF && newest - watermark <= ID_QUARTER;
+}
+
+/* Class under which a closed event is remembered, -1 if it has not closed */
+int event_closed_class(const model_event *event)
+{
+    if (event->sent) {
+        return event->cls;
+    }
+    if (event->record_type == 1) {
+        return event->record_cls;
+    }
+    return -1;
+}
+
+/* Event lookup by run and unwrapped ID */
+
+static unsigned event_hash(int run, long long seq)
+{
+    uint32_t key = (uint32_t)seq * 2654435761u ^ (uint32_t)run * 40503u;
 
     return key % (unsigned)evb_model.bucket_count;
 }
 
-int model_find_event(int run, uint32_t id)
+int model_find_event(int run, long long seq)
 {
     int index;
 
     if (!evb_model.bucket_count) {
         return -1;
     }
-    index = evb_model.buckets[event_hash(run, id)];
+    index = evb_model.buckets[event_hash(run, seq)];
     while (index >= 0) {
-        if (evb_model.events[index].id == id && evb_model.events[index].run == run) {
+        if (evb_model.events[index].seq == seq && evb_model.events[index].run == run) {
             return index;
         }
         index = evb_model.events[index].next_in_bucket;
     }
     return -1;
+}
+
+/* Event of a 32-bit ID that the block reports, taken near the newest ID */
+int model_find_event_id(int run, uint32_t id)
+{
+    return model_find_event(run, model_unwrap(id));
 }
 
 static void rehash_events(void)
@@ -340,16 +419,16 @@ static void rehash_events(void)
     }
     for (index = 0; index < evb_model.event_count; index++) {
         model_event *event = &evb_model.events[index];
-        unsigned bucket = event_hash(event->run, event->id);
+        unsigned bucket = event_hash(event->run, event->seq);
 
         event->next_in_bucket = evb_model.buckets[bucket];
         evb_model.buckets[bucket] = index;
     }
 }
 
-int model_get_event(int run, uint32_t id)
+int model_get_event(int run, long long seq)
 {
-    int index = model_find_event(run, id);
+    int index = model_find_event(run, seq);
     model_event *event;
     unsigned bucket;
 
@@ -364,7 +443,8 @@ int model_get_event(int run, uint32_t id)
     index = evb_model.event_count++;
     event = &evb_model.events[index];
     memset(event, 0, sizeof *event);
-    event->id = id;
+    event->id = (uint32_t)seq;
+    event->seq = seq;
     event->run = run;
     event->data_driven = evb_model.active.mode & 1;
     event->close_lo = NEVER_CYCLE;
@@ -375,7 +455,7 @@ int model_get_event(int run, uint32_t id)
     event->dest = -1;
     event->cls = -1;
     event->record_cls = -1;
-    bucket = event_hash(run, id);
+    bucket = event_hash(run, seq);
     event->next_in_bucket = evb_model.buckets[bucket];
     evb_model.buckets[bucket] = index;
     return index;
@@ -509,6 +589,9 @@ static void free_traffic(void)
     free(evb_model.buckets);
     free(evb_model.records);
     free(evb_model.rejections);
+    free(evb_model.seen);
+    evb_model.seen = NULL;
+    evb_model.seen_count = evb_model.seen_capacity = 0;
     evb_model.fragments = NULL;
     evb_model.events = NULL;
     evb_model.buckets = NULL;
@@ -525,6 +608,7 @@ static void clear_run_state(void)
 {
     memset(evb_model.newest_accept_valid, 0, sizeof evb_model.newest_accept_valid);
     memset(evb_model.order_valid, 0, sizeof evb_model.order_valid);
+    evb_model.seen_valid = 0;
 }
 
 void evb_model_reset(void)
@@ -561,6 +645,61 @@ void model_run_start(void)
     evb_model.run++;
 }
 
+/* Newest close of a class that the model knows of so far */
+static int known_watermark(int cls, long long *watermark)
+{
+    int have = 0;
+    int index;
+
+    for (index = 0; index < evb_model.event_count; index++) {
+        const model_event *event = &evb_model.events[index];
+
+        if (event->run == evb_model.run && event_closed_class(event) == cls &&
+            (!have || event->seq > *watermark)) {
+            *watermark = event->seq;
+            have = 1;
+        }
+    }
+    return have;
+}
+
+/* An accept meets an event of the same ID: an open or remembered event of
+ * this wrap, or a remembered event of an earlier wrap whose class watermark
+ * still covers it. newest is the newest ID seen before the accept. */
+static int accept_meets_event(long long seq, long long newest)
+{
+    int index = model_find_event(evb_model.run, seq);
+
+    if (index >= 0) {
+        const model_event *event = &evb_model.events[index];
+
+        if (event->has_accept && !event->data_driven) {
+            return 1;
+        }
+        if (event->data_driven && event_closed_class(event) >= 0) {
+            return 1;
+        }
+    }
+    if (!evb_model.bucket_count) {
+        return 0;
+    }
+    index = evb_model.buckets[event_hash(evb_model.run, seq)];
+    for (; index >= 0; index = evb_model.events[index].next_in_bucket) {
+        const model_event *event = &evb_model.events[index];
+        long long watermark = 0;
+        int cls = event_closed_class(event);
+
+        if (event->run != evb_model.run || event->seq >= seq || event->id != (uint32_t)seq ||
+            cls < 0) {
+            continue;
+        }
+        if (known_watermark(cls, &watermark) && remembered_counts(event->seq, watermark, newest)) {
+            return 1;
+        }
+    }
+    return 0;
+}
+
 /* Trigger accepts */
 
 void evb_model_accept(long long word, long long cycle)
@@ -569,6 +708,8 @@ void evb_model_accept(long long word, long long cycle)
     uint32_t id = (uint32_t)(bits & 0xFFFFFFFFu);
     uint32_t bcid = (uint32_t)((bits >> 32) & 0xFFF);
     int cls = (int)((bits >> 44) & 3);
+    long long seq;
+    long long newest;
     int index;
     model_event *event;
 
@@ -581,8 +722,14 @@ void evb_model_accept(long long word, long long cycle)
     }
     check_supported(cls);
 
-    /* Reject an accept that is not newer than its class */
-    if (evb_model.newest_accept_valid[cls] && !id_newer(id, evb_model.newest_accept[cls])) {
+    seq = model_unwrap(id);
+    newest = evb_model.seen_valid ? evb_model.seen_newest : seq;
+    model_note_seen(seq, cycle);
+
+    /* Reject an accept that is not newer than its class, or that meets an
+     * open event or a remembered one that still makes its ID late */
+    if ((evb_model.newest_accept_valid[cls] && !id_newer(id, evb_model.newest_accept[cls])) ||
+        accept_meets_event(seq, newest)) {
         expected_rejection *rejection;
 
         evb_model.rejections = (expected_rejection *)model_grow(
@@ -599,12 +746,9 @@ void evb_model_accept(long long word, long long cycle)
     evb_model.newest_accept_valid[cls] = 1;
     evb_model.newest_accept[cls] = id;
 
-    /* Open the event, keeping the first accept of an ID */
-    index = model_get_event(evb_model.run, id);
+    /* Open the event */
+    index = model_get_event(evb_model.run, seq);
     event = &evb_model.events[index];
-    if (event->has_accept) {
-        return;
-    }
     event->data_driven = 0;
     event->has_accept = 1;
     event->accept_cls = cls;
@@ -725,8 +869,10 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
      * depends on the fate of earlier fragments, so the finish decides that. */
     fragment->kind = KIND_CANDIDATE;
     fragment->fate = FATE_OPEN;
+    fragment->seq = model_unwrap(fragment->id);
+    model_note_seen(fragment->seq, fragment_lookup_lo(fragment));
     {
-        int event_index = model_get_event(evb_model.run, fragment->id);
+        int event_index = model_get_event(evb_model.run, fragment->seq);
         model_event *event = &evb_model.events[event_index];
         int first = 1;
         int k;
@@ -759,7 +905,7 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
 
 int evb_model_memory_fault(int kind, int port, int event_id, int position, int mask)
 {
-    int index = model_find_event(evb_model.run, (uint32_t)event_id);
+    int index = model_find_event_id(evb_model.run, (uint32_t)event_id);
     model_event *event;
     int k;
 
@@ -795,7 +941,7 @@ int evb_model_memory_fault(int kind, int port, int event_id, int position, int m
 
 long long evb_model_event_deadline(int event_id, int cls)
 {
-    int index = model_find_event(evb_model.run, (uint32_t)event_id);
+    int index = model_find_event_id(evb_model.run, (uint32_t)event_id);
     long long open;
 
     if (index < 0 || cls < 0 || cls >= NUM_CLASSES) {

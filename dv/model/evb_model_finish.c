@@ -134,7 +134,7 @@ static void free_outcomes(void)
 }
 
 /* Newest ID of the fragment's class over the closes or opens that may come before its lookup */
-static int fold_newest(const model_fragment *fragment, int closes, uint32_t *newest)
+static int fold_newest(const model_fragment *fragment, int closes, long long *newest)
 {
     long long until = fragment_lookup_hi(fragment);
     int have = 0;
@@ -158,33 +158,122 @@ static int fold_newest(const model_fragment *fragment, int closes, uint32_t *new
             fragment_lookup_lo(fragment) <= open_time[index]) {
             continue;
         }
-        if (!have || id_newer(event->id, *newest)) {
-            *newest = event->id;
+        if (!have || event->seq > *newest) {
+            *newest = event->seq;
             have = 1;
         }
     }
     return have;
 }
 
-/* The class's watermark may have reached the fragment's ID before its lookup */
+/* Newest ID that the block had certainly seen when a header was looked up */
+static long long newest_seen_at(const model_fragment *fragment)
+{
+    return model_newest_seen_by(fragment->run, fragment_lookup_lo(fragment) - CLEAR_LATENCY);
+}
+
+/* The class's watermark may have reached the fragment's ID before its lookup.
+ * A watermark 2^31 or more behind reads as newer in serial arithmetic, but it
+ * is cleared once the newest ID is 2^30 ahead of it, which may not have
+ * happened yet at the lookup. */
 static int late_by_watermark(const model_fragment *fragment)
 {
-    uint32_t watermark = 0;
+    long long watermark = 0;
 
-    return fold_newest(fragment, 1, &watermark) && id_newer_or_equal(watermark, fragment->id);
+    if (!fold_newest(fragment, 1, &watermark)) {
+        return 0;
+    }
+    if (watermark >= fragment->seq) {
+        return 1;
+    }
+    return id_newer_or_equal((uint32_t)watermark, fragment->id) &&
+           newest_seen_at(fragment) - watermark <= ID_QUARTER;
 }
 
 /* The class's newest opened ID may have been more than 2^30 ahead at the lookup */
 static int late_by_span(const model_fragment *fragment)
 {
-    uint32_t newest = 0;
-    uint32_t ahead;
+    long long newest = 0;
+    long long ahead;
 
     if (!fold_newest(fragment, 0, &newest)) {
         return 0;
     }
-    ahead = newest - fragment->id;
-    return ahead > 0x40000000u && ahead < 0x80000000u;
+    ahead = newest - fragment->seq;
+    return ahead > ID_QUARTER && ahead < ID_HALF;
+}
+
+/* Latest cycle by which an event had certainly closed */
+static long long event_close_hi(const model_event *event)
+{
+    if (event->record_type == 1 && event->record_cycle >= 0 &&
+        event->record_cycle < event->close_hi) {
+        return event->record_cycle;
+    }
+    return event->close_hi;
+}
+
+/* Classes of the remembered events of earlier wraps that may still make the
+ * fragment's ID late at its lookup. A refused lossy event that may be
+ * remembered adds DISP_REFUSED to refused. */
+static int late_by_remembered(const model_fragment *fragment, int *refused)
+{
+    long long lookup_lo = fragment_lookup_lo(fragment);
+    long long lookup_hi = fragment_lookup_hi(fragment);
+    long long newest = 0;
+    int newest_known = 0;
+    int classes = 0;
+    int index;
+
+    for (index = 0; index < evb_model.event_count; index++) {
+        const model_event *old = &evb_model.events[index];
+        long long watermark_high;
+        long long watermark_low;
+        int possibly_refused;
+        int cls;
+        int other;
+
+        if (old->run != fragment->run || old->id != fragment->id || old->seq >= fragment->seq) {
+            continue;
+        }
+        cls = event_closed_class(old);
+        possibly_refused = cls < 0 && !old->lossless && (old->data_driven || old->has_accept);
+        if (possibly_refused) {
+            cls = event_first_class(old);
+        }
+        if (cls < 0 || sort_close_time[index] > lookup_hi) {
+            continue;
+        }
+        if (!newest_known) {
+            newest = newest_seen_at(fragment);
+            newest_known = 1;
+        }
+
+        /* The class watermark lies between the closes certainly before the
+         * lookup and those that may have come before it */
+        watermark_low = old->seq;
+        watermark_high = old->seq;
+        for (other = 0; other < evb_model.event_count; other++) {
+            const model_event *close = &evb_model.events[other];
+
+            if (close->run != fragment->run || event_closed_class(close) != cls) {
+                continue;
+            }
+            if (close->close_lo <= lookup_hi && close->seq > watermark_high) {
+                watermark_high = close->seq;
+            }
+            if (event_close_hi(close) < lookup_lo && close->seq > watermark_low) {
+                watermark_low = close->seq;
+            }
+        }
+        if (watermark_low - old->seq < ID_HALF && newest - watermark_high <= ID_QUARTER) {
+            classes |= 1 << cls;
+            if (possibly_refused) {
+                *refused = 1;
+            }
+        }
+    }
+    return classes;
 }
 
 /* An earlier fragment of the same port was accepted into this event */
@@ -203,8 +292,47 @@ static int member_before(const model_fragment *fragment, int fragment_index)
     return 0;
 }
 
+/* Lateness at lookup by the fragment's own class, by a remembered event of
+ * an earlier wrap, or, for a closed event, by that event. Each adds the class
+ * that the late count may land in. */
+static int classify_late(model_fragment *fragment, int possible)
+{
+    int refused = 0;
+    int classes;
+
+    if (late_by_watermark(fragment) || late_by_span(fragment)) {
+        possible |= DISP_LATE_LOOKUP;
+        fragment->late_classes |= 1 << fragment->cls;
+    }
+    classes = late_by_remembered(fragment, &refused);
+    if (classes) {
+        possible |= DISP_LATE_LOOKUP;
+        fragment->late_classes |= classes;
+        if (refused) {
+            possible |= DISP_REFUSED;
+        }
+    }
+    return possible;
+}
+
+/* A header after its event closed is late under the event's class. It was
+ * accepted and then late at the close only if it may have been looked up
+ * before the close. */
+static int classify_after_close(model_fragment *fragment, const model_event *event, int possible)
+{
+    if (event->close_lo > fragment->last_cycle + CLOSE_MARGIN) {
+        return possible;
+    }
+    possible |= DISP_LATE_LOOKUP;
+    fragment->late_classes |= 1 << event_closed_class(event);
+    if (fragment_lookup_lo(fragment) <= event_close_hi(event)) {
+        possible |= DISP_LATE_CLOSE;
+    }
+    return possible;
+}
+
 /* Outcomes of a fragment from a port that its event's class does not expect */
-static int classify_unexpected(const model_fragment *fragment)
+static int classify_unexpected(model_fragment *fragment)
 {
     const model_event *event = &evb_model.events[fragment->event];
     int possible = 0;
@@ -212,12 +340,10 @@ static int classify_unexpected(const model_fragment *fragment)
     if (event->data_driven || event->has_accept) {
         possible |= DISP_UNEXPECTED;
     }
-    if (has_outcome(event) && event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
-        possible |= DISP_LATE_LOOKUP;
+    if (has_outcome(event)) {
+        possible = classify_after_close(fragment, event, possible);
     }
-    if (late_by_watermark(fragment) || late_by_span(fragment)) {
-        possible |= DISP_LATE_LOOKUP;
-    }
+    possible = classify_late(fragment, possible);
     if (!has_outcome(event) && !event->lossless && (event->data_driven || event->has_accept)) {
         possible |= DISP_REFUSED;
     }
@@ -239,17 +365,20 @@ static int classify_unaccounted(model_fragment *fragment, int fragment_index)
     }
 
     if (member_before(fragment, fragment_index)) {
-        possible |= DISP_DUPLICATE;
+        /* A second header of the port is a duplicate only while its event is open */
+        if (!has_outcome(event) || fragment_lookup_lo(fragment) <= event_close_hi(event)) {
+            possible |= DISP_DUPLICATE;
+        }
         if (event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
             possible |= DISP_LATE_LOOKUP;
+            if (has_outcome(event)) {
+                fragment->late_classes |= 1 << event_closed_class(event);
+                possible = classify_late(fragment, possible);
+            }
         }
     } else if (has_outcome(event)) {
-        if (event->close_lo <= fragment->last_cycle + CLOSE_MARGIN) {
-            possible |= DISP_LATE_LOOKUP | DISP_LATE_CLOSE;
-        }
-        if (late_by_watermark(fragment) || late_by_span(fragment)) {
-            possible |= DISP_LATE_LOOKUP;
-        }
+        possible = classify_after_close(fragment, event, possible);
+        possible = classify_late(fragment, possible);
     } else {
         if (!event->data_driven && event->has_accept && event->lossless) {
             /* Reported as a missing event */
@@ -258,9 +387,7 @@ static int classify_unaccounted(model_fragment *fragment, int fragment_index)
         if (!event->lossless && (event->data_driven || event->has_accept)) {
             possible |= DISP_REFUSED;
         }
-        if (late_by_watermark(fragment) || late_by_span(fragment)) {
-            possible |= DISP_LATE_LOOKUP;
-        }
+        possible = classify_late(fragment, possible);
     }
     return possible;
 }
@@ -637,22 +764,60 @@ static void add_exact(count_range *range, long long count)
     range->hi += count;
 }
 
+/* Classes whose counters a disposition may touch. A duplicate or a fragment
+ * late at the close may count under its own class or its event's, and a
+ * header late at lookup under the classes that made it late. */
+static int disposition_classes(int bit, const model_fragment *fragment)
+{
+    int own = 1 << fragment->cls;
+    int event_classes = 0;
+
+    if (fragment->event >= 0) {
+        event_classes = event_class_mask(&evb_model.events[fragment->event]);
+    }
+    switch (bit) {
+    case DISP_DUPLICATE:
+    case DISP_LATE_CLOSE:
+        return own | event_classes;
+    case DISP_LATE_LOOKUP:
+        return fragment->late_classes ? fragment->late_classes : own | event_classes;
+    case DISP_REFUSED:
+        return own | event_classes | fragment->late_classes;
+    default:
+        return own;
+    }
+}
+
 static void add_fragment(stat_table *table, const model_fragment *fragment)
 {
+    static const int class_counters[3][2] = {
+        {COUNT_LATE, CLASS_LATE}, {COUNT_ORPHAN, CLASS_ORPHAN}, {COUNT_DUPLICATE, CLASS_DUPLICATE}};
     int disposition = fragment->disposition ? fragment->disposition : DISP_ANY;
     int always[FRAGMENT_COUNTERS];
     int maybe[FRAGMENT_COUNTERS];
+    int class_always[3][NUM_CLASSES];
+    int class_maybe[3][NUM_CLASSES];
     int counter;
     int bit;
     int cls = fragment->cls;
     int port = fragment->port;
+    int k;
 
     for (counter = 0; counter < FRAGMENT_COUNTERS; counter++) {
         always[counter] = 1;
         maybe[counter] = 0;
     }
+    for (k = 0; k < 3; k++) {
+        for (cls = 0; cls < NUM_CLASSES; cls++) {
+            class_always[k][cls] = 1;
+            class_maybe[k][cls] = 0;
+        }
+    }
+    cls = fragment->cls;
     for (bit = 1; bit <= DISP_UNEXPECTED; bit <<= 1) {
         int effect[FRAGMENT_COUNTERS];
+        int classes;
+        int other;
 
         if (!(disposition & bit)) {
             continue;
@@ -664,6 +829,21 @@ static void add_fragment(stat_table *table, const model_fragment *fragment)
             }
             if (effect[counter] != EFFECT_NONE) {
                 maybe[counter] = 1;
+            }
+        }
+
+        /* A class counts for certain only if every outcome counts there alone */
+        classes = disposition_classes(bit, fragment);
+        for (k = 0; k < 3; k++) {
+            int effect_here = effect[class_counters[k][0]];
+
+            for (other = 0; other < NUM_CLASSES; other++) {
+                if (effect_here != EFFECT_ALWAYS || classes != 1 << other) {
+                    class_always[k][other] = 0;
+                }
+                if (effect_here != EFFECT_NONE && ((classes >> other) & 1)) {
+                    class_maybe[k][other] = 1;
+                }
             }
         }
     }
@@ -681,28 +861,14 @@ static void add_fragment(stat_table *table, const model_fragment *fragment)
     if (cls < 0) {
         return;
     }
+    for (k = 0; k < 3; k++) {
+        int other;
 
-    /* A fragment that met an event of another class may count under either class */
-    if (fragment->event >= 0 && (disposition & (DISP_DUPLICATE | DISP_LATE_CLOSE))) {
-        int classes = event_class_mask(&evb_model.events[fragment->event]) & ~(1 << cls);
-
-        if (classes) {
-            int other;
-
-            classes |= 1 << cls;
-            for (other = 0; other < NUM_CLASSES; other++) {
-                if ((classes >> other) & 1) {
-                    add_range(&table->cls[other][CLASS_LATE], 0, maybe[COUNT_LATE]);
-                    add_range(&table->cls[other][CLASS_ORPHAN], 0, maybe[COUNT_ORPHAN]);
-                    add_range(&table->cls[other][CLASS_DUPLICATE], 0, maybe[COUNT_DUPLICATE]);
-                }
-            }
-            return;
+        for (other = 0; other < NUM_CLASSES; other++) {
+            add_range(&table->cls[other][class_counters[k][1]], class_always[k][other],
+                      class_maybe[k][other]);
         }
     }
-    add_range(&table->cls[cls][CLASS_LATE], always[COUNT_LATE], maybe[COUNT_LATE]);
-    add_range(&table->cls[cls][CLASS_ORPHAN], always[COUNT_ORPHAN], maybe[COUNT_ORPHAN]);
-    add_range(&table->cls[cls][CLASS_DUPLICATE], always[COUNT_DUPLICATE], maybe[COUNT_DUPLICATE]);
 }
 
 static void add_event(stat_table *table, const model_event *event)

@@ -33,6 +33,15 @@
 
 #define NEVER_CYCLE ((long long)1 << 62)
 
+/* Serial arithmetic spans */
+#define ID_SPAN ((long long)1 << 32)
+#define ID_HALF ((long long)1 << 31)
+#define ID_QUARTER ((long long)1 << 30)
+
+/* A class's watermark is cleared within this many cycles of the lookup of a
+ * header or the processing of an accept that leaves it 2^30 behind */
+#define CLEAR_LATENCY (LOOKUP_LATENCY + NUM_CLASSES)
+
 /* Fragment kinds decided at the transfer of tlast */
 enum fragment_kind {
     KIND_FRAMING,
@@ -82,6 +91,8 @@ typedef struct {
     int kind;
     int fate;
     uint32_t id;
+    long long seq;
+    int late_classes;
     uint32_t bcid;
     uint32_t length;
     uint32_t received;
@@ -151,6 +162,7 @@ typedef struct {
 
 typedef struct {
     uint32_t id;
+    long long seq;
     int run;
     int data_driven;
     int next_in_bucket;
@@ -235,6 +247,13 @@ typedef struct {
     int matched;
 } expected_rejection;
 
+/* A header or accept ID as the block saw it, unwrapped, for watermark clears */
+typedef struct {
+    int run;
+    long long seq;
+    long long cycle;
+} seen_id;
+
 /* Counter range: lo and hi in counts, hi may be NEVER_CYCLE for unbounded */
 typedef struct {
     long long lo;
@@ -283,6 +302,14 @@ typedef struct {
     /* trigger state per class */
     int newest_accept_valid[NUM_CLASSES];
     uint32_t newest_accept[NUM_CLASSES];
+
+    /* Newest ID that a header or accept of the run has carried, unwrapped,
+     * and every such ID in arrival order */
+    int seen_valid;
+    long long seen_newest;
+    seen_id *seen;
+    int seen_count;
+    int seen_capacity;
 
     /* input timing from the testbench */
     long long pending_word2[MAX_PORTS];
@@ -354,8 +381,14 @@ int id_newer(uint32_t a, uint32_t b);
 int id_newer_or_equal(uint32_t a, uint32_t b);
 int bit_count(uint32_t value);
 uint32_t crc32_words(const uint32_t *words, int count);
-int model_find_event(int run, uint32_t id);
-int model_get_event(int run, uint32_t id);
+long long model_unwrap(uint32_t id);
+void model_note_seen(long long seq, long long cycle);
+long long model_newest_seen_by(int run, long long cycle);
+int model_find_event(int run, long long seq);
+int model_get_event(int run, long long seq);
+int model_find_event_id(int run, uint32_t id);
+int event_closed_class(const model_event *event);
+int remembered_counts(long long event_seq, long long watermark, long long newest);
 int class_lossless(const model_config *config, int cls);
 int class_id_ordered(const model_config *config, int cls);
 int class_policy(const model_config *config, int cls);

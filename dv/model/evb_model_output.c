@@ -343,7 +343,7 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     }
     check_zero(header, 5, 7, "header", id);
 
-    index = model_get_event(evb_model.run, id);
+    index = model_get_event(evb_model.run, model_unwrap(id));
     event = &evb_model.events[index];
     if (event->sent) {
         model_mismatch("event %u was sent twice", id);
@@ -605,7 +605,7 @@ int model_match_record(int record_index)
     if (type == 4) {
         int k;
 
-        index = model_find_event(evb_model.run, id);
+        index = model_find_event_id(evb_model.run, id);
         if (index < 0) {
             return 0;
         }
@@ -635,7 +635,7 @@ int model_match_record(int record_index)
     }
 
     /* Timeout and truncation records */
-    index = model_get_event(evb_model.run, id);
+    index = model_get_event(evb_model.run, model_unwrap(id));
     event = &evb_model.events[index];
     if (event->record_type || event->truncation_record) {
         model_mismatch("second error record for event %u", id);

@@ -1175,6 +1175,179 @@ static void test_memory_faults(void)
     expect("IRQ_STATUS clears when written", irq_is(0));
 }
 
+/* Send one event of a class on every port and emit it, as the block would */
+static int send_and_emit(int cls, int field_cls, uint32_t id, uint32_t length)
+{
+    const fragment *list[NUM_PORTS];
+    int port;
+
+    for (port = 0; port < NUM_PORTS; port++) {
+        make_fragment(&parts[port], field_cls, id, 5, length + (uint32_t)port,
+                      id * 16 + (uint32_t)port);
+        list[port] = &parts[port];
+        send(port, &parts[port]);
+    }
+    cycle += 40;
+    encode_event(&out, (int)(id % 4), cls, id, 5, list, 0xF, 0, 32);
+    return emit((int)(id % 4), &out);
+}
+
+/* Send one event of a class on every port without its output */
+static void send_only(int cls, uint32_t id, uint32_t length)
+{
+    int port;
+
+    for (port = 0; port < NUM_PORTS; port++) {
+        make_fragment(&parts[port], cls, id, 5, length + (uint32_t)port, id * 16 + (uint32_t)port);
+        send(port, &parts[port]);
+    }
+    cycle += 400;
+}
+
+/* IDs that come round again after the 2^32 IDs wrap */
+static void test_id_wrap(void)
+{
+    static const uint32_t steps[3] = {0x40000000u, 0x80000000u, 0xC0000000u};
+    const uint32_t first = 0x123u;
+    long long word;
+    int bad;
+    int k;
+
+    /* The returning ID opens a new event and is checked in full */
+    restart();
+    bad = send_and_emit(0, 0, first, 12);
+    for (k = 0; k < 3; k++) {
+        bad |= send_and_emit(0, 0, first + steps[k], 6);
+    }
+    bad |= send_and_emit(0, 0, first, 20);
+    expect("returning ID after the wrap is a new event", bad == 0);
+    expect("finish after the wrap has no mismatch", evb_model_finish() == 0);
+    expect("EVENTS_SENT of class 0 is 5", read_ok(0x504, 5));
+    expect("LATE_FRAGS of class 0 is 0 after the wrap", read_ok(0x510, 0));
+
+    /* The same event with a changed payload is refused */
+    restart();
+    bad = send_and_emit(0, 0, first, 12);
+    for (k = 0; k < 3; k++) {
+        bad |= send_and_emit(0, 0, first + steps[k], 6);
+    }
+    send_only(0, first, 20);
+    encode_event(&out, (int)(first % 4), 0, first, 5, (const fragment *const[]){
+        &parts[0], &parts[1], &parts[2], &parts[3]}, 0xF, 0, 32);
+    beat_of(&out, 2)[0] ^= 1;
+    reseal(&out);
+    expect("corrupted returning event is reported", emit((int)(first % 4), &out) != 0);
+
+    /* Dropping the returning event as late is reported */
+    restart();
+    bad = send_and_emit(0, 0, first, 12);
+    for (k = 0; k < 3; k++) {
+        bad |= send_and_emit(0, 0, first + steps[k], 6);
+    }
+    send_only(0, first, 20);
+    expect("returning ID dropped as late is reported", bad == 0 && evb_model_finish() != 0);
+
+    /* A remembered ID of an idle class whose watermark was cleared */
+    restart();
+    bad = send_and_emit(1, 1, first, 8);
+    for (k = 0; k < 3; k++) {
+        bad |= send_and_emit(0, 0, first + steps[k], 6);
+    }
+    bad |= send_and_emit(0, 0, first, 10);
+    expect("ID of a cleared class opens in another class", bad == 0);
+    expect("finish after the cleared class has no mismatch", evb_model_finish() == 0);
+    restart();
+    bad = send_and_emit(1, 1, first, 8);
+    for (k = 0; k < 3; k++) {
+        bad |= send_and_emit(0, 0, first + steps[k], 6);
+    }
+    send_only(0, first, 10);
+    expect("ID of a cleared class dropped as late is reported",
+           bad == 0 && evb_model_finish() != 0);
+
+    /* A recently closed event still makes its ID late, under its own class */
+    restart();
+    bad = send_and_emit(1, 1, first, 8);
+    bad |= send_and_emit(1, 1, first + 1, 8);
+    make_fragment(&extra, 0, first, 5, 4, 3);
+    send(0, &extra);
+    cycle += 400;
+    expect("late header of another class field is allowed", bad == 0 && evb_model_finish() == 0);
+    expect("LATE_FRAGS of class 1 is 1", read_ok(0x530, 1));
+    expect("LATE_FRAGS of class 0 is 0", read_ok(0x510, 0));
+    expect("LATE_FRAGS of class 0 at 1 is reported", evb_model_check_read(0x510, 1) != 0);
+    expect("FRAGS_DROPPED of port 0 is 1", read_ok(0x404, 1));
+
+    /* The same late header sent as a new event is reported */
+    restart();
+    bad = send_and_emit(1, 1, first, 8);
+    bad |= send_and_emit(1, 1, first + 1, 8);
+    make_fragment(&extra, 0, first, 5, 4, 3);
+    send(0, &extra);
+    cycle += 400;
+    {
+        const fragment *list[NUM_PORTS] = {&extra, NULL, NULL, NULL};
+
+        encode_event(&out, (int)(first % 4), 0, first, 5, list, 0xF, 1, 32);
+    }
+    expect("late header sent again is reported", bad != 0 || emit((int)(first % 4), &out) != 0);
+
+    /* Trigger-driven: the accept of a returning ID opens it */
+    restart();
+    write_reg(0x104, 0);
+    bad = 0;
+    for (k = 0; k < 5; k++) {
+        uint32_t id = k == 0 || k == 4 ? first : first + steps[k - 1];
+
+        word = (long long)id | (5LL << 32);
+        evb_model_accept(word, cycle);
+        cycle += 20;
+        bad |= send_and_emit(0, 0, id, 4 + (uint32_t)k);
+    }
+    expect("accept of a returning ID opens its event", bad == 0 && evb_model_finish() == 0);
+    expect("ACCEPTS_REJECTED of class 0 is 0 after the wrap", read_ok(0x51C, 0));
+    restart();
+    write_reg(0x104, 0);
+    bad = 0;
+    for (k = 0; k < 4; k++) {
+        uint32_t id = k == 0 ? first : first + steps[k - 1];
+
+        word = (long long)id | (5LL << 32);
+        evb_model_accept(word, cycle);
+        cycle += 20;
+        bad |= send_and_emit(0, 0, id, 4 + (uint32_t)k);
+    }
+    evb_model_accept((long long)first | (5LL << 32), cycle);
+    cycle += 20;
+    bad |= evb_model_error_record(0x5, (int)first, 5, (int)cycle) == 0;
+    expect("rejection of a returning accept is reported", bad != 0 || evb_model_finish() != 0);
+
+    /* An accept of an open or remembered event is rejected, whatever its class */
+    restart();
+    write_reg(0x104, 0);
+    evb_model_accept(0x300LL | (5LL << 32), cycle);
+    cycle += 20;
+    evb_model_accept(0x300LL | (5LL << 32) | (1LL << 44), cycle);
+    cycle += 20;
+    bad = send_and_emit(0, 0, 0x300, 4);
+    evb_model_accept(0x300LL | (5LL << 32) | (2LL << 44), cycle);
+    cycle += 20;
+    bad |= evb_model_error_record(0x15, 0x300, 5, (int)cycle);
+    bad |= evb_model_error_record(0x25, 0x300, 5, (int)cycle + 1);
+    expect("accepts of an open and a remembered ID are rejected",
+           bad == 0 && evb_model_finish() == 0);
+    expect("ACCEPTS_REJECTED of class 1 is 1", read_ok(0x53C, 1));
+    restart();
+    write_reg(0x104, 0);
+    evb_model_accept(0x300LL | (5LL << 32), cycle);
+    cycle += 20;
+    evb_model_accept(0x300LL | (5LL << 32) | (1LL << 44), cycle);
+    cycle += 20;
+    bad = send_and_emit(0, 0, 0x300, 4);
+    expect("accept of an open ID without its rejection is reported",
+           bad == 0 && evb_model_finish() != 0);
+}
+
 /* Many events with link errors, repeats and truncation, all in order */
 static void test_random(void)
 {
@@ -1271,6 +1444,7 @@ int main(void)
     test_shadow_load();
     test_out_of_order();
     test_memory_faults();
+    test_id_wrap();
     test_random();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
