@@ -150,6 +150,23 @@ Corner cases
        0xFFFFFFFE to 0x1, which open out of order and leave ahead of it as
        partial events. The proof shows the order of the scheduler to a
        bounded depth.
+   * - Event ID that comes round again after the wrap
+     - ``tb/id_wrap_tombstone``, ``tb/id_wrap_tombstone_trigger``,
+       ``tb/id_wrap_idle_class``
+     - Event 0xC0000123 closes, and three events of its class 2^30 apart
+       move the watermark 3 x 2^30 past it. The same ID then opens a new
+       event, by its first header in data-driven mode and by its accept in
+       trigger-driven mode, which the model checks beat by beat. With at
+       most three events between the two uses of the ID the table still
+       remembers the first. ``tb/id_wrap_idle_class`` closes the ID in
+       class 1, lets class 0 move the IDs on until the class 1 watermark is
+       cleared, and sends the ID again with class field 0, which must open
+       in class 0. Each test reads ``EVENTS_SENT`` and ``LATE_FRAGS``.
+   * - Header of a remembered event with another class field
+     - ``tb/id_wrap_late_class``
+     - Event 0x999 and the next ID close in class 1, and headers of 0x999
+       with class field 0 then arrive on every port. Each is late and is
+       counted in ``LATE_FRAGS`` of class 1, and class 0 counts none.
    * - One port sending the same event twice
      - ``tb/dup_same_port``, ``tb/errors``, ``ingress/ingress_duplicate``
      - Both kinds of duplicate, with ``DUPLICATE_FRAGS`` read.
@@ -345,8 +362,11 @@ specification.
      - Each event is sent whole or not at all. ``EVENTS_REFUSED`` equals the
        events not sent and ``FRAGS_DROPPED`` counts 16 fragments for each.
    * - Trigger accept rejected
-     - ``tb/trigger_mode``, ``tb/cfg_keeps_history``
+     - ``tb/trigger_mode``, ``tb/cfg_keeps_history``,
+       ``tb/id_wrap_accept_meets``
      - Repeated and older accepts, ``ACCEPTS_REJECTED``, rejection record.
+       ``tb/id_wrap_accept_meets`` sends a class 0 accept of a closed class 1
+       event and one of an open class 1 event, and both are rejected.
    * - Timeout
      - ``tb/timeout_discard``, ``tb/timeout_forward``
      - Discarded or forwarded partial, ``EVENTS_TIMED_OUT``, record.
@@ -564,6 +584,11 @@ in a row. Trailer holds and staging stalls end much sooner.
    * - ``out_of_order_open``
      - ``OUT_OF_ORDER_OPENS`` reads non-zero.
      - ``tb/id_order_loss``
+   * - ``event_id_wrapped``
+     - The ID of the first event after reset leaves again, after an event
+       2^31 or more IDs past it has left.
+     - ``tb/id_wrap_tombstone``, ``tb/id_wrap_tombstone_trigger``,
+       ``tb/id_wrap_idle_class``
    * - ``out_of_order_retry_held``
      - ``OUT_OF_ORDER_FULL`` reads non-zero after a port was held.
      - ``tb/id_order_full_lossless``

@@ -44,6 +44,12 @@ module tb_evb_cover
   logic [NumDests-1:0] in_event_q;
   logic [NumClasses-1:0] class_sent_q;
   logic refused_read_sent;
+  logic first_event_seen_q;
+  logic far_event_seen_q;
+  event_id_t first_event_id_q;
+  event_id_t header_id;
+  logic [NumDests-1:0] header_beat;
+  logic first_id_again;
 
   assign read_done = psel_i && penable_i && pready_i && !pwrite_i;
   assign port_held = frag_tvalid_i & ~frag_tready_i;
@@ -90,6 +96,38 @@ module tb_evb_cover
     end
   end
 
+  // Remember the first event ID since reset and whether an ID 2^31 or more
+  // past it has left, so that the first ID leaving again has come round
+  // after the wrap
+  always_comb begin
+    header_id = '0;
+    first_id_again = 1'b0;
+    for (int d = 0; d < NumDests; d++) begin
+      header_beat[d] = evt_tvalid_i[d] && evt_tready_i[d] && !in_event_q[d];
+      if (header_beat[d]) begin
+        header_id = evt_tdata_i[d][63:32];
+        if (first_event_seen_q && far_event_seen_q && header_id == first_event_id_q) begin
+          first_id_again = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_event_seen_q <= 1'b0;
+      far_event_seen_q <= 1'b0;
+      first_event_id_q <= '0;
+    end else if (|header_beat) begin
+      if (!first_event_seen_q) begin
+        first_event_seen_q <= 1'b1;
+        first_event_id_q <= header_id;
+      end else if (header_id - first_event_id_q >= 32'h8000_0000) begin
+        far_event_seen_q <= 1'b1;
+      end
+    end
+  end
+
   // Find a read of EVENTS_REFUSED that is not zero for a class with events sent
   always_comb begin
     refused_read_sent = 1'b0;
@@ -116,6 +154,7 @@ module tb_evb_cover
   // record in a task that runs at the clock edge.
   `EVB_COVER(timeout_record_checked, timeout_checked_i != $past(timeout_checked_i))
   `EVB_COVER(out_of_order_open, read_done && paddr_i == RegOutOfOrderOpens && prdata_i != '0)
+  `EVB_COVER(event_id_wrapped, first_id_again)
   `EVB_COVER(out_of_order_retry_held,
              long_hold_seen_q && read_done && paddr_i == RegOutOfOrderFull && prdata_i != '0)
 

@@ -1193,6 +1193,7 @@ module tb_evb_top;
   `include "tb_evb_tests.svh"
   `include "tb_evb_plan_tests.svh"
   `include "tb_evb_target_tests.svh"
+  `include "tb_evb_wrap_tests.svh"
 
   // Reset and settings common to every test
   task automatic start_test();
@@ -1314,6 +1315,11 @@ module tb_evb_top;
   `TB_TEST(id_order_full_lossless, test_id_order_full_lossless())
   `TB_TEST(id_order_full_lossy, test_id_order_full_lossy())
   `TB_TEST(irq_clear_race, test_irq_clear_race())
+  `TB_TEST(id_wrap_tombstone, test_id_wrap_tombstone(1'b0))
+  `TB_TEST(id_wrap_tombstone_trigger, test_id_wrap_tombstone(1'b1))
+  `TB_TEST(id_wrap_idle_class, test_id_wrap_idle_class())
+  `TB_TEST(id_wrap_late_class, test_id_wrap_late_class())
+  `TB_TEST(id_wrap_accept_meets, test_id_wrap_accept_meets())
 
 `undef TB_TEST
 
