@@ -157,11 +157,12 @@ Corner cases
        move the watermark 3 x 2^30 past it. The same ID then opens a new
        event, by its first header in data-driven mode and by its accept in
        trigger-driven mode, which the model checks beat by beat. With at
-       most three events between the two uses of the ID the table still
-       remembers the first. ``tb/id_wrap_idle_class`` closes the ID in
-       class 1, lets class 0 move the IDs on until the class 1 watermark is
-       cleared, and sends the ID again with class field 0, which must open
-       in class 0. Each test reads ``EVENTS_SENT`` and ``LATE_FRAGS``.
+       most three events between the two uses of the ID no set of the table
+       can fill, so only the newest ID moving past the first event makes the
+       table forget it. ``tb/id_wrap_idle_class`` closes the ID in class 1,
+       lets class 0 move the IDs on by 3 x 2^30, and sends the ID again with
+       class field 0, which must open in class 0. Each test reads
+       ``EVENTS_SENT`` and ``LATE_FRAGS``.
    * - Header of a remembered event with another class field
      - ``tb/id_wrap_late_class``
      - Event 0x999 and the next ID close in class 1, and headers of 0x999

@@ -353,15 +353,6 @@ long long model_newest_seen_by(int run, long long cycle)
     return newest;
 }
 
-/* A remembered event still makes its ID late while the watermark of its class
- * is valid and the same ID or newer. Its ID is at or behind that watermark, so
- * this is while the watermark has moved less than 2^31 past it and lags the
- * newest ID by no more than 2^30. */
-int remembered_counts(long long event_seq, long long watermark, long long newest)
-{
-    return watermark - event_seq < ID_HALF && newest - watermark <= ID_QUARTER;
-}
-
 /* Class under which a closed event is remembered, -1 if it has not closed */
 int event_closed_class(const model_event *event)
 {
@@ -645,59 +636,22 @@ void model_run_start(void)
     evb_model.run++;
 }
 
-/* Newest close of a class that the model knows of so far */
-static int known_watermark(int cls, long long *watermark)
-{
-    int have = 0;
-    int index;
-
-    for (index = 0; index < evb_model.event_count; index++) {
-        const model_event *event = &evb_model.events[index];
-
-        if (event->run == evb_model.run && event_closed_class(event) == cls &&
-            (!have || event->seq > *watermark)) {
-            *watermark = event->seq;
-            have = 1;
-        }
-    }
-    return have;
-}
-
-/* An accept meets an event of the same ID: an open or remembered event of
- * this wrap, or a remembered event of an earlier wrap whose class watermark
- * still covers it. newest is the newest ID seen before the accept. */
-static int accept_meets_event(long long seq, long long newest)
+/* An accept meets an open or remembered event of the same ID. A remembered
+ * event of an earlier wrap was forgotten before its ID came round, because
+ * the newest ID moved 2^31 past it on the way. */
+static int accept_meets_event(long long seq)
 {
     int index = model_find_event(evb_model.run, seq);
+    const model_event *event;
 
-    if (index >= 0) {
-        const model_event *event = &evb_model.events[index];
-
-        if (event->has_accept && !event->data_driven) {
-            return 1;
-        }
-        if (event->data_driven && event_closed_class(event) >= 0) {
-            return 1;
-        }
-    }
-    if (!evb_model.bucket_count) {
+    if (index < 0) {
         return 0;
     }
-    index = evb_model.buckets[event_hash(evb_model.run, seq)];
-    for (; index >= 0; index = evb_model.events[index].next_in_bucket) {
-        const model_event *event = &evb_model.events[index];
-        long long watermark = 0;
-        int cls = event_closed_class(event);
-
-        if (event->run != evb_model.run || event->seq >= seq || event->id != (uint32_t)seq ||
-            cls < 0) {
-            continue;
-        }
-        if (known_watermark(cls, &watermark) && remembered_counts(event->seq, watermark, newest)) {
-            return 1;
-        }
+    event = &evb_model.events[index];
+    if (event->has_accept && !event->data_driven) {
+        return 1;
     }
-    return 0;
+    return event->data_driven && event_closed_class(event) >= 0;
 }
 
 /* Trigger accepts */
@@ -709,7 +663,6 @@ void evb_model_accept(long long word, long long cycle)
     uint32_t bcid = (uint32_t)((bits >> 32) & 0xFFF);
     int cls = (int)((bits >> 44) & 3);
     long long seq;
-    long long newest;
     int index;
     model_event *event;
 
@@ -723,13 +676,12 @@ void evb_model_accept(long long word, long long cycle)
     check_supported(cls);
 
     seq = model_unwrap(id);
-    newest = evb_model.seen_valid ? evb_model.seen_newest : seq;
     model_note_seen(seq, cycle);
 
     /* Reject an accept that is not newer than its class, or that meets an
      * open event or a remembered one that still makes its ID late */
     if ((evb_model.newest_accept_valid[cls] && !id_newer(id, evb_model.newest_accept[cls])) ||
-        accept_meets_event(seq, newest)) {
+        accept_meets_event(seq)) {
         expected_rejection *rejection;
 
         evb_model.rejections = (expected_rejection *)model_grow(

@@ -213,69 +213,6 @@ static long long event_close_hi(const model_event *event)
     return event->close_hi;
 }
 
-/* Classes of the remembered events of earlier wraps that may still make the
- * fragment's ID late at its lookup. A refused lossy event that may be
- * remembered adds DISP_REFUSED to refused. */
-static int late_by_remembered(const model_fragment *fragment, int *refused)
-{
-    long long lookup_lo = fragment_lookup_lo(fragment);
-    long long lookup_hi = fragment_lookup_hi(fragment);
-    long long newest = 0;
-    int newest_known = 0;
-    int classes = 0;
-    int index;
-
-    for (index = 0; index < evb_model.event_count; index++) {
-        const model_event *old = &evb_model.events[index];
-        long long watermark_high;
-        long long watermark_low;
-        int possibly_refused;
-        int cls;
-        int other;
-
-        if (old->run != fragment->run || old->id != fragment->id || old->seq >= fragment->seq) {
-            continue;
-        }
-        cls = event_closed_class(old);
-        possibly_refused = cls < 0 && !old->lossless && (old->data_driven || old->has_accept);
-        if (possibly_refused) {
-            cls = event_first_class(old);
-        }
-        if (cls < 0 || sort_close_time[index] > lookup_hi) {
-            continue;
-        }
-        if (!newest_known) {
-            newest = newest_seen_at(fragment);
-            newest_known = 1;
-        }
-
-        /* The class watermark lies between the closes certainly before the
-         * lookup and those that may have come before it */
-        watermark_low = old->seq;
-        watermark_high = old->seq;
-        for (other = 0; other < evb_model.event_count; other++) {
-            const model_event *close = &evb_model.events[other];
-
-            if (close->run != fragment->run || event_closed_class(close) != cls) {
-                continue;
-            }
-            if (close->close_lo <= lookup_hi && close->seq > watermark_high) {
-                watermark_high = close->seq;
-            }
-            if (event_close_hi(close) < lookup_lo && close->seq > watermark_low) {
-                watermark_low = close->seq;
-            }
-        }
-        if (watermark_low - old->seq < ID_HALF && newest - watermark_high <= ID_QUARTER) {
-            classes |= 1 << cls;
-            if (possibly_refused) {
-                *refused = 1;
-            }
-        }
-    }
-    return classes;
-}
-
 /* An earlier fragment of the same port was accepted into this event */
 static int member_before(const model_fragment *fragment, int fragment_index)
 {
@@ -292,25 +229,12 @@ static int member_before(const model_fragment *fragment, int fragment_index)
     return 0;
 }
 
-/* Lateness at lookup by the fragment's own class, by a remembered event of
- * an earlier wrap, or, for a closed event, by that event. Each adds the class
- * that the late count may land in. */
+/* Lateness at lookup by the fragment's own class, which counts it there */
 static int classify_late(model_fragment *fragment, int possible)
 {
-    int refused = 0;
-    int classes;
-
     if (late_by_watermark(fragment) || late_by_span(fragment)) {
         possible |= DISP_LATE_LOOKUP;
         fragment->late_classes |= 1 << fragment->cls;
-    }
-    classes = late_by_remembered(fragment, &refused);
-    if (classes) {
-        possible |= DISP_LATE_LOOKUP;
-        fragment->late_classes |= classes;
-        if (refused) {
-            possible |= DISP_REFUSED;
-        }
     }
     return possible;
 }

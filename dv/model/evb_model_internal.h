@@ -388,7 +388,6 @@ int model_find_event(int run, long long seq);
 int model_get_event(int run, long long seq);
 int model_find_event_id(int run, uint32_t id);
 int event_closed_class(const model_event *event);
-int remembered_counts(long long event_seq, long long watermark, long long newest);
 int class_lossless(const model_config *config, int cls);
 int class_id_ordered(const model_config *config, int cls);
 int class_policy(const model_config *config, int cls);

@@ -1247,22 +1247,22 @@ static void test_id_wrap(void)
     send_only(0, first, 20);
     expect("returning ID dropped as late is reported", bad == 0 && evb_model_finish() != 0);
 
-    /* A remembered ID of an idle class whose watermark was cleared */
+    /* An ID of an idle class returns with another class field */
     restart();
     bad = send_and_emit(1, 1, first, 8);
     for (k = 0; k < 3; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     bad |= send_and_emit(0, 0, first, 10);
-    expect("ID of a cleared class opens in another class", bad == 0);
-    expect("finish after the cleared class has no mismatch", evb_model_finish() == 0);
+    expect("ID of an idle class returns in another class", bad == 0);
+    expect("finish after the idle class has no mismatch", evb_model_finish() == 0);
     restart();
     bad = send_and_emit(1, 1, first, 8);
     for (k = 0; k < 3; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     send_only(0, first, 10);
-    expect("ID of a cleared class dropped as late is reported",
+    expect("ID of an idle class dropped as late is reported",
            bad == 0 && evb_model_finish() != 0);
 
     /* A recently closed event still makes its ID late, under its own class */

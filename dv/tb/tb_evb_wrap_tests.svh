@@ -79,7 +79,7 @@ task automatic test_id_wrap_tombstone(bit trigger);
   if (trigger) wrap_expect_class_stat(0, ClassStatRejected, 0, "ACCEPTS_REJECTED");
 endtask
 
-// A class whose watermark was cleared no longer makes its old IDs late
+// A remembered ID of an idle class comes round and opens in another class
 task automatic test_id_wrap_idle_class();
   bit [31:0] first;
   first = 32'h0000_0777;
@@ -93,7 +93,7 @@ task automatic test_id_wrap_idle_class();
   end
 
   // Send the idle class's ID with class field 0, which must open in class 0
-  note($sformatf("event 0x%08h again in class 0 after the class 1 watermark was cleared", first));
+  note($sformatf("event 0x%08h again in class 0 after the newest ID moved past it", first));
   wrap_send_event(first, 0, 1'b0, 8, 40);
   wrap_expect_sent(first, 2);
   wrap_expect_class_stat(0, ClassStatSent, 4, "EVENTS_SENT");
