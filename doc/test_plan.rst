@@ -164,10 +164,13 @@ Corner cases
        class field 0, which must open in class 0. Each test reads
        ``EVENTS_SENT`` and ``LATE_FRAGS``.
    * - Header of a remembered event with another class field
-     - ``tb/id_wrap_late_class``
+     - ``tb/id_wrap_late_class``, ``tb/id_wrap_quarter``
      - Event 0x999 and the next ID close in class 1, and headers of 0x999
        with class field 0 then arrive on every port. Each is late and is
        counted in ``LATE_FRAGS`` of class 1, and class 0 counts none.
+       ``tb/id_wrap_quarter`` closes 0xBFFFFFF0 in class 1 and the ID 2^30
+       past it in class 0, so the table must still remember the first, and
+       then sends its headers with class field 2.
    * - One port sending the same event twice
      - ``tb/dup_same_port``, ``tb/errors``, ``ingress/ingress_duplicate``
      - Both kinds of duplicate, with ``DUPLICATE_FRAGS`` read.

@@ -159,3 +159,23 @@ task automatic test_id_wrap_accept_meets();
   wrap_expect_class_stat(1, ClassStatRejected, 0, "ACCEPTS_REJECTED");
   wrap_expect_class_stat(0, ClassStatSent, 0, "EVENTS_SENT");
 endtask
+
+// A remembered event exactly 2^30 behind the newest ID still makes its ID late
+task automatic test_id_wrap_quarter();
+  bit [31:0] first;
+  first = 32'hBFFF_FFF0;
+  note($sformatf("class 1 closes 0x%08h and class 0 closes the ID 2^30 past it", first));
+  wrap_setup(1'b0);
+  set_class(2, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, WrapTimeout);
+  wrap_send_event(first, 1, 1'b0, 0, 24);
+  wrap_send_event(first + IdQuarter, 0, 1'b0, 0, 24);
+
+  // Send the remembered ID with class field 2, which has no watermark
+  note($sformatf("headers of 0x%08h with class field 2, 2^30 behind the newest ID", first));
+  plan_event(first, 2, AllPorts, 0, 24, random_bcid());
+  wait_drained();
+  wrap_expect_sent(first, 1);
+  wrap_expect_class_stat(1, ClassStatLate, NumPorts, "LATE_FRAGS");
+  wrap_expect_class_stat(2, ClassStatLate, 0, "LATE_FRAGS");
+  wrap_expect_class_stat(2, ClassStatSent, 0, "EVENTS_SENT");
+endtask
