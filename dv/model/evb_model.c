@@ -679,7 +679,7 @@ void evb_model_accept(long long word, long long cycle)
     model_note_seen(seq, cycle);
 
     /* Reject an accept that is not newer than its class, or that meets an
-     * open event or a remembered one that still makes its ID late */
+     * open or remembered event of the same ID */
     if ((evb_model.newest_accept_valid[cls] && !id_newer(id, evb_model.newest_accept[cls])) ||
         accept_meets_event(seq)) {
         expected_rejection *rejection;

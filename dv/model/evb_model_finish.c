@@ -264,8 +264,9 @@ static int classify_unexpected(model_fragment *fragment)
     if (event->data_driven || event->has_accept) {
         possible |= DISP_UNEXPECTED;
     }
+    /* Such a fragment is never accepted, so it cannot be late at the close */
     if (has_outcome(event)) {
-        possible = classify_after_close(fragment, event, possible);
+        possible = classify_after_close(fragment, event, possible) & ~DISP_LATE_CLOSE;
     }
     possible = classify_late(fragment, possible);
     if (!has_outcome(event) && !event->lossless && (event->data_driven || event->has_accept)) {
