@@ -104,11 +104,12 @@ endtask
 
 // A recently closed event still makes its ID late, counted under its own class
 task automatic test_id_wrap_late_class();
-  bit [31:0] first;
+  bit   [31:0] first;
   logic [31:0] value;
   first = 32'h0000_0999;
-  note($sformatf("class 1 closes 0x%08h and the next ID, then 0x%08h comes with class field 0",
-                 first, first));
+  note($sformatf(
+       "class 1 closes 0x%08h and the next ID, then 0x%08h comes with class field 0", first, first
+       ));
   wrap_setup(1'b0);
   wrap_send_event(first, 1, 1'b0, 0, 24);
   wrap_send_event(first + 1, 1, 1'b0, 0, 24);
@@ -135,7 +136,7 @@ task automatic test_id_wrap_accept_meets();
   int bcid;
   tb_frag frag;
   closed = 32'h0000_0A00;
-  open = closed + 1;
+  open   = closed + 1;
   note($sformatf("trigger-driven: class 0 accepts 0x%08h after it closed in class 1", closed));
   wrap_setup(1'b1);
   wrap_send_event(closed, 1, 1'b1, 0, 24);
