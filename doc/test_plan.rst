@@ -152,7 +152,7 @@ Corner cases
        bounded depth.
    * - Event ID that comes round again after the wrap
      - ``tb/id_wrap_tombstone``, ``tb/id_wrap_tombstone_trigger``,
-       ``tb/id_wrap_idle_class``
+       ``tb/id_wrap_idle_class``, ``tb/id_wrap_two_classes``
      - Event 0xC0000123 closes, and three events of its class 2^30 apart
        move the watermark 3 x 2^30 past it. The same ID then opens a new
        event, by its first header in data-driven mode and by its accept in
@@ -161,7 +161,10 @@ Corner cases
        can fill, so only the newest ID moving past the first event makes the
        table forget it. ``tb/id_wrap_idle_class`` closes the ID in class 1,
        lets class 0 move the IDs on by 3 x 2^30, and sends the ID again with
-       class field 0, which must open in class 0. Each test reads
+       class field 0, which must open in class 0.
+       ``tb/id_wrap_two_classes`` steps class 1 from 0x20000040 round to the
+       next ID, so its watermark passes the first ID again, and then sends
+       the first ID in class 0, which must open. Each test reads
        ``EVENTS_SENT`` and ``LATE_FRAGS``.
    * - Header of a remembered event with another class field
      - ``tb/id_wrap_late_class``, ``tb/id_wrap_quarter``

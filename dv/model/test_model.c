@@ -1265,6 +1265,17 @@ static void test_id_wrap(void)
     expect("ID of an idle class dropped as late is reported",
            bad == 0 && evb_model_finish() != 0);
 
+    /* A class's watermark comes round past the ID before another class reuses it */
+    restart();
+    bad = 0;
+    for (k = 0; k < 4; k++) {
+        bad |= send_and_emit(1, 1, first + (k ? steps[k - 1] : 0), 6);
+    }
+    bad |= send_and_emit(1, 1, first + 1, 6);
+    bad |= send_and_emit(0, 0, first, 10);
+    expect("ID reused by another class after a watermark came round", bad == 0);
+    expect("finish after the watermark came round has no mismatch", evb_model_finish() == 0);
+
     /* A recently closed event still makes its ID late, under its own class */
     restart();
     bad = send_and_emit(1, 1, first, 8);

@@ -1321,6 +1321,7 @@ module tb_evb_top;
   `TB_TEST(id_wrap_late_class, test_id_wrap_late_class())
   `TB_TEST(id_wrap_accept_meets, test_id_wrap_accept_meets())
   `TB_TEST(id_wrap_quarter, test_id_wrap_quarter())
+  `TB_TEST(id_wrap_two_classes, test_id_wrap_two_classes())
 
 `undef TB_TEST
 

@@ -180,3 +180,26 @@ task automatic test_id_wrap_quarter();
   wrap_expect_class_stat(2, ClassStatLate, 0, "LATE_FRAGS");
   wrap_expect_class_stat(2, ClassStatSent, 0, "EVENTS_SENT");
 endtask
+
+// A class's watermark comes round past an old ID before another class reuses it
+task automatic test_id_wrap_two_classes();
+  bit [31:0] first;
+  first = 32'h2000_0040;
+  note($sformatf("class 1 steps from 0x%08h round to the next ID, then class 0 reuses it", first));
+  wrap_setup(1'b0);
+  for (int k = 0; k < 4; k++) begin
+    wrap_send_event(first + 32'(k) * IdQuarter, 1, 1'b0, 0, 24);
+    wrap_expect_sent(first + 32'(k) * IdQuarter, 1);
+  end
+  wrap_send_event(first + 1, 1, 1'b0, 0, 24);
+  wrap_expect_sent(first + 1, 1);
+
+  // Send the first ID in class 0, which the class 1 watermark now passes
+  note($sformatf("event 0x%08h again in class 0", first));
+  wrap_send_event(first, 0, 1'b0, 8, 40);
+  wrap_expect_sent(first, 2);
+  wrap_expect_class_stat(0, ClassStatSent, 1, "EVENTS_SENT");
+  wrap_expect_class_stat(1, ClassStatSent, 5, "EVENTS_SENT");
+  wrap_expect_class_stat(0, ClassStatLate, 0, "LATE_FRAGS");
+  wrap_expect_class_stat(1, ClassStatLate, 0, "LATE_FRAGS");
+endtask
