@@ -52,7 +52,7 @@ task automatic wrap_setup(bit trigger);
   wait_cycles(8);
 endtask
 
-// An ID returns after its class watermark moved 3 x 2^30 past it
+// An ID returns after the newest ID moved 3 x 2^30 past it
 task automatic test_id_wrap_tombstone(bit trigger);
   bit [31:0] first;
   string mode;
