@@ -544,7 +544,7 @@ into an open event but ends after the event closed is late as well. It is
 counted and its stored data is freed.
 
 The block also keeps the newest ID: the newest event ID that any looked-up
-header or any accept has carried. It takes the IDs of one cycle one at a time,
+header or any accept, in either building mode, has carried. It takes the IDs of one cycle one at a time,
 in an order it chooses, and each moves the newest ID forward if it is newer.
 
 The table remembers recently closed events, and events that a lossy class

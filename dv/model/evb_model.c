@@ -670,13 +670,14 @@ void evb_model_accept(long long word, long long cycle)
     evb_model.settled = 0;
     evb_model.stats_dirty = 1;
     evb_model.accepts_received++;
+
+    /* Move the newest ID in either building mode */
+    seq = model_unwrap(id);
+    model_note_seen(seq, cycle);
     if (evb_model.active.mode & 1) {
         return;
     }
     check_supported(cls);
-
-    seq = model_unwrap(id);
-    model_note_seen(seq, cycle);
 
     /* Reject an accept that is not newer than its class, or that meets an
      * open or remembered event of the same ID */
