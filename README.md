@@ -182,7 +182,7 @@ tests are named, so they run in every `make test` but do not fail it.
 | Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
-| Tombstones after ID wrap | A tombstone stays in its way until an open needs the way. If no open uses a set for 2^32 IDs, which consecutive IDs never allow because any 128 of them fill 128 different sets, the tombstone's ID returns and the first header of the new event is dropped as late, so that event is lost. The protocol models document describes the case and a remedy, which is not built. |
+| Corrupted header IDs | A header whose event ID was corrupted on its link and still passes the CRC-8 header check (about one corruption in 256) can lie up to 2^31 ahead. It moves the newest ID, so the watermarks and remembered events more than 2^30 behind it are cleared, and a late fragment of a sent event can then open it again in data-driven mode. In data-driven mode it also opens an event far ahead, and the later headers of its class are late until the IDs catch up. The block does not tell such an ID from a real jump. |
 | Out-of-order places and retry | A lossless port answered retry for lack of an out-of-order place competes for freed places with other opens in the lookup, with no fairness order, once its class already holds its reserved place. Such a port can also wait for the timeout of another class, as the interface specification states. |
 | Protocol model | The out-of-order model checks two classes in two separate runs, and leaves out tombstones, the table, late fragments and liveness, as the protocol models document states. |
 | Reduced-build tests | At the reduced build `tb/header_rate` offers and checks 0.25 headers per cycle (four ports), and the input duty and output rate figures are printed for information only. One header per cycle and the figure targets are checked at the full build. |
