@@ -518,3 +518,47 @@ cycles after it where the user takes the macro output directly (link banks,
 free lists and descriptors). The two-port wrapper reads in the cycle of the
 request and registers the macro output, so its data is valid two cycles after
 the read.
+
+Timing constraints
+------------------
+
+The block runs on ``clk_i`` at 600 MHz (1,666 ps) at the slow and fast ASAP7
+corners. Both builds read the same constraints. Each port is given a share of
+the period for the logic outside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Constraint
+     - Value
+   * - Input and output delay, maximum
+     - 30% of the period (500 ps)
+   * - Input and output delay, minimum
+     - 5% of the period (83 ps)
+   * - Setup uncertainty
+     - 50 ps
+   * - Hold uncertainty between registers
+     - 10 ps
+   * - Hold uncertainty at the outputs
+     - 80 ps
+   * - Ideal clock latency, before the clock tree is built
+     - 560 ps
+
+The neighbouring logic is clocked from the same root through a tree balanced
+to the same insertion delay as the block's own, at each corner. The port
+delays therefore refer to the clock's arrival at one register of the block,
+the last stage of the core reset synchronizer. Until the clock tree is built
+that arrival is the ideal latency, which is the insertion measured at the
+slow corner. After it, each corner takes its own propagated arrival, about
+560 ps at the slow corner and 260 to 330 ps at the fast one, so output hold at
+the fast corner is checked against the neighbours' fast edge. The hold
+uncertainty at the outputs adds the 70 ps spread of the fast tree to the
+10 ps between registers, because the capturing register outside can see the
+edge that much later than the reference register.
+
+The reference register's own input is held to the same 80 ps. If you rename
+the reset synchronizer or its stages, the layout flow stops at the port
+delays, which cannot be set without the reference pin. Synthesis finds no
+such register before mapping and times the ports from the ideal clock, which
+gives the same budgets.

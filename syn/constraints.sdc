@@ -26,27 +26,29 @@ set clock_insertion 560
 # The latency is dropped once the clock is propagated.
 set_clock_latency $clock_insertion [get_clocks clk_i]
 
-# Time the ports against a virtual clock of the neighbouring logic
+# Time the ports against the clock at a reference register
 # The neighbours are clocked from the same root through a tree balanced to the
-# same insertion delay, so the virtual clock carries it as source latency. A
-# latency without -source would be dropped once the clock tree is built, and
-# the port paths would again start from the ideal edge. The value is that of
-# the slow corner. At the fast corner the tree is shorter (about 330 ps), so
-# output hold there is checked against a later edge than the neighbours see,
-# and the outputs get hold buffers for it.
-create_clock -name clk_io -period $clock_period
-set_clock_latency -source $clock_insertion [get_clocks clk_io]
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_io]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_io]
+# same insertion delay as ours, at each corner: about 560 ps at the slow
+# corner and 260 to 330 ps at the fast one. Both corners read these same
+# constraints, so a latency on a virtual clock would be one figure for both,
+# and output hold at the fast corner would be checked against the slow
+# corner's edge. The port delays are instead taken from the clock's arrival at
+# the last stage of the core reset synchronizer, which is one sink of our own
+# tree. It carries the ideal latency above until the clock tree is built, and
+# the propagated arrival of each corner after that. Synthesis finds no such
+# pin before mapping and times the ports from the ideal clock, which gives the
+# same budgets.
+set reference_pin [get_pins {u_reset_sync.sync_q*1*/CLK}]
 
-# Repair output hold with 50 ps more uncertainty
-# After routing, the fast-corner clock reached the output registers about
-# 50 ps earlier than the estimate that hold repair worked from. A path between
-# registers sees that shift at both ends, a path to an output only at its
-# start, so outputs failed hold by up to 28 ps without this margin.
-set output_hold_margin 50
-set_clock_uncertainty -hold [expr {$hold_uncertainty + $output_hold_margin}] \
-  -from [get_clocks clk_i] -to [get_clocks clk_io]
+# Widen hold at the reference by the spread of the tree
+# A neighbour's register can see the edge as much later than the reference as
+# the tree spreads at the fast corner (70 ps), so outputs keep that on top of
+# the hold uncertainty. Uncertainty on a pin replaces that of the clock, so
+# setup is given again. The synchronizer's own last stage is held to the same
+# margin, which costs it a few hold buffers.
+set tree_spread 70
+set_clock_uncertainty -setup $setup_uncertainty $reference_pin
+set_clock_uncertainty -hold [expr {$hold_uncertainty + $tree_spread}] $reference_pin
 
 # Port budgets as shares of the period
 # The neighbours use at most 30% of the period on either side of the port, so
@@ -60,10 +62,10 @@ set output_delay_min [expr {0.05 * $clock_period}]
 
 # Constrain every input and output
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk_io $data_inputs
-set_input_delay -min $input_delay_min -clock clk_io $data_inputs
-set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_i -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock clk_i -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk_i -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i -reference_pin $reference_pin [all_outputs]
 
 # The reset is asserted and released with no relation to clk_i. Its release is
 # retimed by the reset synchronizer in the top level, so no path from the port
