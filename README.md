@@ -156,8 +156,8 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -636 ps, from the ID lane's record write through an unbuffered inverter driving 27 pins to the destination policy's ID digit sum | `make synth` |
 | Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +6 ps; 476,845 cells (113,666 registers), area 97,046 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
-| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +60.5 ps and +384.0 ps | `make pnr` (`pnr-check`) |
-| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +45.7 ps and -29.3 ps (270 output ports at the fast corner) | `make pnr` (`pnr-check`) |
+| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +71.1 ps and +645.1 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +50.2 ps and +15.9 ps | `make pnr` (`pnr-check`) |
 | Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal | `make equiv-rtl` |
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
 | Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 218 cycles after reset) | `make gatesim` |
@@ -178,7 +178,6 @@ tests are named, so they run in every `make test` but do not fail it.
 | `tb/throughput` | Input `tready` duty 97.1% against 98%. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
 | `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, the outputs are idle inside events while two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Two attempts at the one-output start-up and one at the four-output case did not reach the figure. |
 | Full-build timing | `make synth` misses 600 MHz by 217 ps by the layout estimate. The path starts at the valid bits of the scheduler's out-of-order set, finds each queue's oldest entry, offers it to the destination's pick, and comes back as the pop that updates the set and its count in the same cycle. Taking that pop a cycle later needs a second-oldest entry per queue and was not done. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -636 ps, where one inverter of the ID lane's record write drives 27 pins of the destination policy. The earlier worst paths (the handle pool's release pick, an output's cell walk to the class ledgers, the ID lane's row write to the watermarks) were fixed. Two attempts in earlier revisions and one in this one did not reach the clock. The reduced build meets the clock after routing. |
-| Reduced-build hold at the fast corner | After routing, 270 output ports miss hold at the fast corner by up to 29.3 ps. The ports are timed against a virtual clock whose source latency is the slow corner's clock insertion (560 ps), while the fast corner's tree is 260 to 330 ps, so each output needs about 250 ps of hold padding there. Hold repair meets its margin on the global-routing estimate, and the routed clock reaches the output registers up to 62 ps earlier than that estimate. A second layout with 50 ps more hold uncertainty on the outputs missed by 24.8 ps. A latency of the virtual clock per corner, or a hold repair after routing, was not tried. Every other check of `make pnr` passes. |
 | Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
