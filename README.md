@@ -162,9 +162,8 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
 | Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 218 cycles after reset) | `make gatesim` |
 
-`make pnr` took 46 minutes on 4 cores, of which the layout flow took about
-26 minutes (placement 4, clock tree 6, global routing 8, detailed routing 4)
-and `make equiv-rtl` most of the rest.
+`make pnr` took 29 minutes on 3 cores, of which the layout flow took about
+20 minutes (placement 5, clock tree 3, global routing 2, detailed routing 4).
 
 ## Known issues
 
