@@ -125,6 +125,7 @@ module evb_sched_queues
   side_mask_t [NumSideEntries-1:0] side_same_q;
   handle_count_t [NumQueues-1:0] side_count_q;
   side_mask_t side_oldest;
+  side_mask_t [NumQueues-1:0] oldest_mask;
   side_mask_t fill_newer;
   side_mask_t fill_same;
   side_index_t fill_index;
@@ -132,9 +133,14 @@ module evb_sched_queues
   logic fill_closed;
   logic fill_discard;
   logic [NumQueues-1:0] side_any;
-  side_index_t [NumQueues-1:0] side_pick;
-  handle_t [NumQueues-1:0] side_handle;
   event_id_t [NumQueues-1:0] side_id;
+
+  // Oldest entry of each queue, registered, and its fields at the offer
+  side_mask_t [NumQueues-1:0] side_pick_q;
+  logic [NumQueues-1:0] side_any_q;
+  logic [NumQueues-1:0] side_fresh_q;
+  logic [NumQueues-1:0] side_changed;
+  handle_t [NumQueues-1:0] side_handle;
   logic [NumQueues-1:0] side_closed;
   logic [NumQueues-1:0] side_discard;
 
@@ -147,13 +153,14 @@ module evb_sched_queues
   logic [NumQueues-1:0] offer_closed;
   logic [NumQueues-1:0] offer_discard;
   logic [NumQueues-1:0] pop_any;
+  logic [NumQueues-1:0] side_pop_any;
+  side_mask_t side_pop_mask;
   logic side_pop;
-  side_index_t side_pop_index;
 
   // Block a queue while its new head is fetched. A pop takes the side the queue offers.
   assign pop_any = pop_select_i & {NumQueues{pop_valid_i}};
-  assign side_pop = pop_valid_i && offer_side[pop_queue_i];
-  assign side_pop_index = side_pick[pop_queue_i];
+  assign side_pop_any = pop_any & offer_side;
+  assign side_pop = side_pop_any != '0;
   assign pop_mask = pop_any & ~offer_side;
   assign pending = step_mask_q | load_mask_q;
 
@@ -405,19 +412,53 @@ module evb_sched_queues
 
   always_comb begin
     side_any = '0;
-    side_pick = '0;
-    side_handle = '0;
+    oldest_mask = '0;
     side_id = '0;
-    side_closed = '0;
-    side_discard = '0;
     for (int unsigned i = 0; i < NumSideEntries; i++) begin
       if (side_oldest[i]) begin
         side_any[side_queue_q[i]] = 1'b1;
-        side_pick[side_queue_q[i]] = side_index_t'(i);
-        side_handle[side_queue_q[i]] = side_handle_q[i];
+        oldest_mask[side_queue_q[i]][i] = 1'b1;
         side_id[side_queue_q[i]] = side_id_q[i];
-        side_closed[side_queue_q[i]] = side_closed_q[i];
-        side_discard[side_queue_q[i]] = side_discard_q[i];
+      end
+    end
+  end
+
+  // Register the oldest entry of each queue. The offer and the pop then start from flops, and a
+  // fill or a side pop of a queue holds back its offer for a cycle while the pick is redone.
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      side_changed[q] = side_pop_any[q] || (fill_valid_i && (fill_queue_i == queue_t'(q)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_pick_q  <= '0;
+      side_any_q   <= '0;
+      side_fresh_q <= '1;
+    end else begin
+      side_pick_q  <= oldest_mask;
+      side_any_q   <= side_any;
+      side_fresh_q <= ~side_changed;
+    end
+  end
+
+  // Read the fields of each picked entry
+  always_comb begin
+    side_handle   = '0;
+    side_closed   = '0;
+    side_discard  = '0;
+    side_pop_mask = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned i = 0; i < NumSideEntries; i++) begin
+        if (side_pick_q[q][i]) begin
+          side_handle[q]  = side_handle[q] | side_handle_q[i];
+          side_closed[q]  = side_closed[q] | side_closed_q[i];
+          side_discard[q] = side_discard[q] | side_discard_q[i];
+        end
+      end
+      if (side_pop_any[q]) begin
+        side_pop_mask = side_pop_mask | side_pick_q[q];
       end
     end
   end
@@ -468,7 +509,7 @@ module evb_sched_queues
       end
 
       if (side_pop) begin
-        side_valid_q[side_pop_index] <= 1'b0;
+        side_valid_q <= side_valid_q & ~side_pop_mask;
       end
 
       if (fill_valid_i) begin
@@ -489,7 +530,7 @@ module evb_sched_queues
       for (int unsigned q = 0; q < NumQueues; q++) begin
         side_count_q[q] <= side_count_q[q] +
             handle_count_t'(fill_valid_i && (fill_queue_i == queue_t'(q))) -
-            handle_count_t'(side_pop && (pop_queue_i == queue_t'(q)));
+            handle_count_t'(side_pop_any[q]);
       end
     end
   end
@@ -519,16 +560,16 @@ module evb_sched_queues
   // Offer the older side, the linked head alone, or the oldest entry alone
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      offer_side[q] = side_any[q] && (!occupied_q[q] || choice_q[q]);
-      if (side_any[q] && occupied_q[q]) begin
-        offer_ok[q] = !pending[q] && choice_valid_q[q];
+      offer_side[q] = side_any_q[q] && (!occupied_q[q] || choice_q[q]);
+      if (side_any_q[q] && occupied_q[q]) begin
+        offer_ok[q] = !pending[q] && choice_valid_q[q] && side_fresh_q[q];
       end else begin
-        offer_ok[q] = side_any[q] || (occupied_q[q] && !pending[q]);
+        offer_ok[q] = side_fresh_q[q] && (side_any_q[q] || (occupied_q[q] && !pending[q]));
       end
       offer_closed[q]  = offer_side[q] ? side_closed[q] : head_closed_q[q];
       offer_discard[q] = offer_side[q] ? side_discard[q] : head_discard_q[q];
       head_o[q] = offer_side[q] ? side_handle[q] : head_q[q];
-      occupied_o[q] = occupied_q[q] || side_any[q];
+      occupied_o[q] = occupied_q[q] || (side_count_q[q] != '0);
       count_o[q] = count_q[q] + side_count_q[q];
       ready_o[q] = offer_ok[q] && offer_closed[q] && !offer_discard[q];
       skip_o[q] = offer_ok[q] && offer_closed[q] && offer_discard[q];
@@ -572,6 +613,11 @@ module evb_sched_queues
     `EVB_ASSERT(CountsHeldEntries,
                 side_count_q[q] == handle_count_t'($countones(queue_members[q])))
     `EVB_ASSERT(ChoiceOfHeldSides, choice_valid_q[q] |-> side_any[q] && head_id_valid_q[q])
+    `EVB_ASSERT(PickOneHot, $onehot0(side_pick_q[q]))
+    `EVB_ASSERT(PickHeldWhenAny, side_any_q[q] == (side_pick_q[q] != '0))
+    `EVB_ASSERT(FreshPickIsOldest, side_fresh_q[q] |-> side_pick_q[q] == oldest_mask[q])
+    `EVB_ASSERT(FreshPickHeld, side_fresh_q[q] |-> side_any_q[q] == side_any[q])
+    `EVB_ASSERT(SidePopOfFreshPick, side_pop_any[q] |-> side_fresh_q[q] && side_any_q[q])
   end
   for (genvar i = 0; i < NumSideEntries; i++) begin : gen_side_entry
     for (genvar j = 0; j < NumSideEntries; j++) begin : gen_pair
