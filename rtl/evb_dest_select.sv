@@ -35,7 +35,6 @@ module evb_dest_select
   logic valid_q;
   open_rec_t open_q;
   digit_sum_t digit_sum;
-  digit_sum_t digit_sum_q;
   dest_mask_t enabled;
   logic [DestCountW-1:0] enabled_count;
   logic [3:0] folded;
@@ -48,25 +47,25 @@ module evb_dest_select
   open_rec_t out_open_q;
   dest_t out_dest_q;
 
+  // Register the open ahead of the digit sum. The ID arrives from a register of the ID lane that
+  // already drives many loads, so the sum reads this copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      open_q  <= '0;
+    end else begin
+      valid_q <= valid_i;
+      if (valid_i) begin
+        open_q <= open_i;
+      end
+    end
+  end
+
   // Add the base-4 digits of the ID, since 4 is 1 modulo 3
   always_comb begin
     digit_sum = '0;
     for (int unsigned d = 0; d < Digits; d++) begin
-      digit_sum = digit_sum + digit_sum_t'(open_i.event_id[d*DigitW+:DigitW]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q     <= 1'b0;
-      open_q      <= '0;
-      digit_sum_q <= '0;
-    end else begin
-      valid_q <= valid_i;
-      if (valid_i) begin
-        open_q      <= open_i;
-        digit_sum_q <= digit_sum;
-      end
+      digit_sum = digit_sum + digit_sum_t'(open_q.event_id[d*DigitW+:DigitW]);
     end
   end
 
@@ -81,7 +80,7 @@ module evb_dest_select
   end
 
   // Fold the digit sum again and finish the modulo by 3 from a small table
-  assign folded = 4'(digit_sum_q[1:0]) + 4'(digit_sum_q[3:2]) + 4'(digit_sum_q[DigitSumW-1:4]);
+  assign folded = 4'(digit_sum[1:0]) + 4'(digit_sum[3:2]) + 4'(digit_sum[DigitSumW-1:4]);
 
   always_comb begin
     case (folded)
