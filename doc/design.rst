@@ -376,8 +376,8 @@ cycle, and the status. The rest is split into these submodules:
        completion-ordered closes, marks their discards for release and
        delays the ID-ordered closes.
    * - ``evb_sched_queues``
-     - Linked queues, the out-of-order set with its age matrix and the
-       registered head choice.
+     - Linked queues, the out-of-order set with its age matrix, the
+       registered oldest entry of each queue and the registered head choice.
    * - ``evb_drr``
      - Deficit round robin of one destination (one instance per
        destination).
@@ -400,7 +400,14 @@ ahead of the offer. The registered choice has a valid bit that any change of
 the linked head or of the queue's oldest entry (link, fill, dispatch, skip)
 clears, and the queue offers nothing until it has been computed again. A
 queue without entries offers its linked head, and a queue with entries and
-no linked event offers its oldest entry, both without the compare. The ID of
+no linked event offers its oldest entry, both without the compare. The
+oldest entry of each queue is itself registered as a one-hot pick, and the
+offer, the pop and the set's count start from that register, so a pop does
+not wait for the matrix in its own cycle. A fill or a pop of the set marks
+the pick of its queue stale, and the queue offers nothing in the next cycle
+while the pick is redone. A queue that holds only set entries therefore
+offers again 2 cycles after a fill or a pop. A queue with a linked head loses
+no cycle, because its registered choice is redone in that cycle too. The ID of
 each linked head is kept per queue. It is written when an event is linked
 into an empty queue, and read from a memory of the IDs of the linked events
 when the next head loads after a dispatch, which holds back the compare of
