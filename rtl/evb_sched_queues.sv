@@ -120,7 +120,9 @@ module evb_sched_queues
   event_id_t [NumSideEntries-1:0] side_id_q;
   queue_t [NumSideEntries-1:0] side_queue_q;
   side_mask_t side_closed_q;
+  side_mask_t side_closed_d;
   side_mask_t side_discard_q;
+  side_mask_t side_discard_d;
   side_mask_t [NumSideEntries-1:0] side_older_q;
   side_mask_t [NumSideEntries-1:0] side_same_q;
   handle_count_t [NumQueues-1:0] side_count_q;
@@ -135,14 +137,15 @@ module evb_sched_queues
   logic [NumQueues-1:0] side_any;
   event_id_t [NumQueues-1:0] side_id;
 
-  // Oldest entry of each queue, registered, and its fields at the offer
+  // Oldest entry of each queue, registered with its flags
   side_mask_t [NumQueues-1:0] side_pick_q;
   logic [NumQueues-1:0] side_any_q;
+  logic [NumQueues-1:0] pick_closed_q;
+  logic [NumQueues-1:0] pick_discard_q;
   logic [NumQueues-1:0] side_fresh_q;
   logic [NumQueues-1:0] side_changed;
+  handle_count_t [NumQueues-1:0] side_kept_count;
   handle_t [NumQueues-1:0] side_handle;
-  logic [NumQueues-1:0] side_closed;
-  logic [NumQueues-1:0] side_discard;
 
   // Choice between the linked head and the oldest entry
   logic [NumQueues-1:0] choice_q;
@@ -428,33 +431,37 @@ module evb_sched_queues
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       side_changed[q] = side_pop_any[q] || (fill_valid_i && (fill_queue_i == queue_t'(q)));
+      side_kept_count[q] = side_count_q[q] +
+          handle_count_t'(fill_valid_i && (fill_queue_i == queue_t'(q)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      side_pick_q  <= '0;
-      side_any_q   <= '0;
-      side_fresh_q <= '1;
+      side_pick_q    <= '0;
+      side_any_q     <= '0;
+      side_fresh_q   <= '1;
+      pick_closed_q  <= '0;
+      pick_discard_q <= '0;
     end else begin
       side_pick_q  <= oldest_mask;
       side_any_q   <= side_any;
       side_fresh_q <= ~side_changed;
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        pick_closed_q[q]  <= (oldest_mask[q] & side_closed_d) != '0;
+        pick_discard_q[q] <= (oldest_mask[q] & side_discard_d) != '0;
+      end
     end
   end
 
-  // Read the fields of each picked entry
+  // Read the handle of each picked entry and the entry a pop frees
   always_comb begin
     side_handle   = '0;
-    side_closed   = '0;
-    side_discard  = '0;
     side_pop_mask = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       for (int unsigned i = 0; i < NumSideEntries; i++) begin
         if (side_pick_q[q][i]) begin
-          side_handle[q]  = side_handle[q] | side_handle_q[i];
-          side_closed[q]  = side_closed[q] | side_closed_q[i];
-          side_discard[q] = side_discard[q] | side_discard_q[i];
+          side_handle[q] = side_handle[q] | side_handle_q[i];
         end
       end
       if (side_pop_any[q]) begin
@@ -486,6 +493,20 @@ module evb_sched_queues
     end
   end
 
+  // Take this cycle's closes of held entries
+  always_comb begin
+    side_closed_d  = side_closed_q;
+    side_discard_d = side_discard_q;
+    for (int unsigned i = 0; i < NumSideEntries; i++) begin
+      for (int unsigned s = 0; s < NumCommitSlots; s++) begin
+        if (close_valid_i[s] && side_valid_q[i] && (close_handle_i[s] == side_handle_q[i])) begin
+          side_closed_d[i]  = 1'b1;
+          side_discard_d[i] = close_discard_i[s];
+        end
+      end
+    end
+  end
+
   // Update the set: closes, the popped entry, then the new entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,14 +520,8 @@ module evb_sched_queues
       side_same_q    <= '0;
       side_count_q   <= '0;
     end else begin
-      for (int unsigned i = 0; i < NumSideEntries; i++) begin
-        for (int unsigned s = 0; s < NumCommitSlots; s++) begin
-          if (close_valid_i[s] && side_valid_q[i] && (close_handle_i[s] == side_handle_q[i])) begin
-            side_closed_q[i]  <= 1'b1;
-            side_discard_q[i] <= close_discard_i[s];
-          end
-        end
-      end
+      side_closed_q  <= side_closed_d;
+      side_discard_q <= side_discard_d;
 
       if (side_pop) begin
         side_valid_q <= side_valid_q & ~side_pop_mask;
@@ -528,9 +543,7 @@ module evb_sched_queues
       end
 
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        side_count_q[q] <= side_count_q[q] +
-            handle_count_t'(fill_valid_i && (fill_queue_i == queue_t'(q))) -
-            handle_count_t'(side_pop_any[q]);
+        side_count_q[q] <= side_pop_any[q] ? side_kept_count[q] - 1'b1 : side_kept_count[q];
       end
     end
   end
@@ -566,8 +579,8 @@ module evb_sched_queues
       end else begin
         offer_ok[q] = side_fresh_q[q] && (side_any_q[q] || (occupied_q[q] && !pending[q]));
       end
-      offer_closed[q]  = offer_side[q] ? side_closed[q] : head_closed_q[q];
-      offer_discard[q] = offer_side[q] ? side_discard[q] : head_discard_q[q];
+      offer_closed[q]  = offer_side[q] ? pick_closed_q[q] : head_closed_q[q];
+      offer_discard[q] = offer_side[q] ? pick_discard_q[q] : head_discard_q[q];
       head_o[q] = offer_side[q] ? side_handle[q] : head_q[q];
       occupied_o[q] = occupied_q[q] || (side_count_q[q] != '0);
       count_o[q] = count_q[q] + side_count_q[q];
@@ -618,6 +631,10 @@ module evb_sched_queues
     `EVB_ASSERT(FreshPickIsOldest, side_fresh_q[q] |-> side_pick_q[q] == oldest_mask[q])
     `EVB_ASSERT(FreshPickHeld, side_fresh_q[q] |-> side_any_q[q] == side_any[q])
     `EVB_ASSERT(SidePopOfFreshPick, side_pop_any[q] |-> side_fresh_q[q] && side_any_q[q])
+    `EVB_ASSERT(FreshPickClosed,
+                side_fresh_q[q] |-> pick_closed_q[q] == ((side_pick_q[q] & side_closed_q) != '0))
+    `EVB_ASSERT(FreshPickDiscard,
+                side_fresh_q[q] |-> pick_discard_q[q] == ((side_pick_q[q] & side_discard_q) != '0))
   end
   for (genvar i = 0; i < NumSideEntries; i++) begin : gen_side_entry
     for (genvar j = 0; j < NumSideEntries; j++) begin : gen_pair
