@@ -108,6 +108,8 @@ module evb_sched
   handle_t select_handle;
   logic select_skip;
   logic select_take;
+  logic [NumQueues-1:0] select_pop;
+  logic [NumQueues-1:0] select_dispatch;
   logic dispatch;
   logic read_valid;
   handle_t read_handle;
@@ -255,7 +257,7 @@ module evb_sched
       .close_handle_i (flag_handle),
       .close_discard_i(flag_discard),
       .pop_valid_i    (select_take),
-      .pop_select_i   (select_grant),
+      .pop_select_i   (select_pop),
       .pop_queue_i    (select_queue),
       .head_o         (head),
       .ready_o        (head_ready),
@@ -339,10 +341,15 @@ module evb_sched
   assign read_valid = dispatch || bypass;
   assign read_handle = bypass ? bypass_handle : select_handle;
 
+  // Qualify the grant per queue for the pop and the round robin. The grant is
+  // one-hot, so the skip and bypass terms need no reduction over the queues,
+  // which keeps them off the pop path.
+  assign select_pop = select_grant & (head_skip | {NumQueues{!bypass}});
+  assign select_dispatch = select_grant & ~head_skip & {NumQueues{!bypass}};
+
   always_comb begin
-    drr_grant = '0;
-    if (dispatch) begin
-      drr_grant[select_dest] = 1'b1;
+    for (int unsigned d = 0; d < NumDests; d++) begin
+      drr_grant[d] = select_dispatch[d*NumClasses+:NumClasses] != '0;
     end
   end
 
@@ -435,6 +442,8 @@ module evb_sched
   `EVB_ASSERT(OutOfOrderOnlyIdOrdered,
               chosen_valid && chosen_open.out_of_order |-> cfg_i.cls[chosen_open.cls].id_ordered)
   `EVB_ASSERT(SelectOfOfferedHead, select_valid |-> (head_ready | head_skip) != '0)
+  `EVB_ASSERT(PopMatchesTake, (select_pop != '0) == select_take)
+  `EVB_ASSERT(DispatchMatchesGrant, (select_dispatch != '0) == dispatch)
   `EVB_ASSERT_KNOWN(ControlKnown, {event_valid_o, release_valid_o, idle_o})
   `EVB_ASSERT_KNOWN(ReleaseKnown, release_valid_o ? release_handle_o : '0)
 

@@ -34,7 +34,8 @@ module evb_sched_queues
     input handle_t [NumCommitSlots-1:0] close_handle_i,
     input logic    [NumCommitSlots-1:0] close_discard_i,
 
-    // Unlink the head of one queue, given both one-hot and by index
+    // Unlink the head of one queue, given both one-hot and by index. The one-hot is zero
+    // without a pop.
     input logic                 pop_valid_i,
     input logic [NumQueues-1:0] pop_select_i,
     input logic [   QueueW-1:0] pop_queue_i,
@@ -161,7 +162,7 @@ module evb_sched_queues
   logic side_pop;
 
   // Block a queue while its new head is fetched. A pop takes the side the queue offers.
-  assign pop_any = pop_select_i & {NumQueues{pop_valid_i}};
+  assign pop_any = pop_select_i;
   assign side_pop_any = pop_any & offer_side;
   assign side_pop = side_pop_any != '0;
   assign pop_mask = pop_any & ~offer_side;
@@ -609,6 +610,7 @@ module evb_sched_queues
   // Check the queue operations
   `EVB_ASSERT(PopOnlyReadyHead, pop_valid_i |-> (ready_o[pop_queue_i] || skip_o[pop_queue_i]))
   `EVB_ASSERT(PopSelectMatchesIndex, pop_valid_i |-> pop_select_i == (NumQueues'(1) << pop_queue_i))
+  `EVB_ASSERT(PopSelectOnlyOnPop, !pop_valid_i |-> pop_select_i == '0)
   `EVB_ASSERT(PendingNeverEmpty, step_valid_q |-> count_q[step_queue_q] != '0)
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
     `EVB_ASSERT(CountBounded, count_q[q] <= handle_count_t'(NumHandles))

@@ -274,8 +274,9 @@ module evb_sched_queues_check
     end
   end
 
-  assign pops_legal = !pop_valid_i ||
-      ((pop_select_i == (NumQueues'(1) << pop_queue_i)) && (ready_o[pop_queue_i] || skip_o[pop_queue_i]));
+  assign pops_legal = pop_valid_i ?
+      ((pop_select_i == (NumQueues'(1) << pop_queue_i)) && (ready_o[pop_queue_i] || skip_o[pop_queue_i])) :
+      (pop_select_i == '0);
 `endif
 
   // Mark an offer from the set while a linked event waits in the same queue
