@@ -1119,6 +1119,11 @@ Requests that meet
        both, and must see exactly one of them.
    * - Fragment of an event that has timed out
      - Late, dropped and counted. It never reopens the event.
+   * - Header of no open event and the close of a newer event of its class
+       in the same cycle
+     - The order is free. The header is late, or it is judged as if the close
+       had not happened (an orphan in trigger-driven mode). A test must
+       accept both.
    * - One port sending the same event twice
      - The second fragment is a duplicate, dropped and counted.
    * - Shadowed write and traffic in the same cycle

@@ -23,7 +23,8 @@ verifier output, with any error trace, is left in ``build/murphi/<model>.log``.
 The models are not part of CI.
 
 Install rumur from the Debian package of that name. The verifiers use every
-core of the machine they are generated on.
+core of the machine they are generated on, unless you limit their threads with
+``MODEL_THREADS`` (for example ``make model MODEL_THREADS=2``).
 
 Message model
 -------------
@@ -38,6 +39,21 @@ port that was not accepted, a commit of a handle the table does not hold, a walk
 of an event that was not discarded, a descriptor read that belongs to another
 event).
 
+Headers and accepts are matched by ID alone. A close retires its way to a
+tombstone that holds the ID and class, and a lossy refusal writes a tombstone
+where a way is not open. Late and refused fragments end alike in this model,
+so a tombstone keeps no close reason. For as long as a tombstone is held, a
+header that hits it is late and an accept that hits it is rejected, whatever
+the watermarks. An open or refusal takes the first free way, else the first
+tombstone.
+
+The table forgets a tombstone by expiry, which frees its way. The model can
+free a tombstone at any step once the newest issued ID is more than 1 past it,
+the scaled counterpart of a quarter of the ID space, and does not issue an ID
+while a tombstone of it is held, the counterpart of the forced expiry before
+half the space. A tombstone in way 1 can therefore stay while events open one
+at a time in way 0 until its ID is about to return.
+
 It checks:
 
 * ownership: one table entry per open handle, a close or expiry never reaches a
@@ -46,11 +62,15 @@ It checks:
   timed-out record, before its handle is freed, and the class share ledger
   balances in every state;
 * whole-event drop: no header is accepted into an event a lossy class dropped,
-  and no event ID is opened twice;
+  and no event ID is opened twice within its span;
+* tombstones: no two ways hold one ID, no open or refusal finds its own ID in
+  a way, the header of a new event is never dropped by the tombstone of an
+  earlier use of its ID, and the accept of a new event never meets an open
+  event or a tombstone;
 * order: the ID-ordered queue ascends in serial arithmetic and the destination
   sees ascending IDs;
-* progress: from every state the block can drain (rumur liveness), and no state
-  is left without an enabled rule.
+* progress: no state is left without an enabled rule (liveness is not
+  checked, see below).
 
 .. list-table:: Message model sizes
    :header-rows: 1
@@ -62,9 +82,12 @@ It checks:
    * - Handles
      - 2
    * - Table
-     - 1 set of 1 way and 1 CAM entry, so every ID collides
+     - 1 set of 2 ways and no CAM, so every ID collides
    * - Event IDs
-     - modulo 6 (newer means 1 or 2 ahead), pulled forward when more than 1 behind
+     - modulo 6 (newer means 1 or 2 ahead). Registers more than 2 behind the
+       newest issued ID are cleared at its issue. A tombstone can be freed
+       once the newest issued ID is more than 1 past it, and is freed before
+       its ID is issued again
    * - Classes
      - class 0 lossless, class 1 lossy and completion-ordered where enabled
    * - Shares
@@ -86,9 +109,18 @@ The message model leaves out the following, to finish within five minutes:
 * ports send only the newest event ID, so a slow port that sends an older ID
   after a newer one exists is not covered here (the out-of-order model covers
   it in data-driven mode);
-* IDs advance only while every live ID and register stays within the live span,
-  so a tombstone can never survive a full wrap of the ID space (see the open
-  point below);
+* IDs advance only while every open event, port and queued accept stays within
+  the live span of the 3 newest IDs. Registers do not hold IDs back, and a
+  tombstone holds back only the issue of its own ID until it is freed. The
+  2^30 rule and the expiry are judged against the newest issued ID rather than
+  the newest ID that a header or accept has carried;
+* the CAM. With 2 handles and 2 ways the table never runs out of entries, so
+  the CAM reservation and a lossless refusal for want of a table entry are not
+  covered here (the ID lane model keeps 1 way and 1 CAM entry);
+* liveness. A liveness run takes longer than the safety run, which is
+  already close to the five-minute limit, so ``make model`` checks safety
+  only, and the liveness property (the block can drain from every state) has
+  not been run on this model;
 * a single destination, with no destination policy and no deficit round robin;
 * cells are counted as shares, with one share per fragment;
 * the release counter is modelled as a wake flag set by every later release, and
@@ -106,25 +138,53 @@ stages:
 1. read the set's tag, with the stage 4 write forwarded;
 2. compare with the way (state in flops) and the CAM, with the stage 3 decision
    and the stage 4 write forwarded;
-3. read the per-event seen mask and decide, with the stage 4 write and the
-   accept decided in the same cycle forwarded;
-4. write the tag, way state, CAM, per-event state and ledger, and respond.
+3. read the per-event seen mask and decide, with the stage 4 write (the
+   newest processed accept included) and the accept decided in the same cycle
+   forwarded (a header that missed in stage 2 compares again with that
+   accept);
+4. write the tag, way state, CAM, per-event state, ledger and, for a lossy
+   refusal, the tombstone and watermark, and respond.
 
 The close commit takes every complete or expired handle in the cycle (two
 handles, so at most two per cycle), marks it closed, retires the way to a
-tombstone or frees the CAM entry by a direct write and updates the watermark.
-In the next cycle it reads the done flags as the received mask and returns the
-shares of the ports not seen. A handle is freed once its received mask is read
-and every accepted port has closed.
+tombstone or frees the CAM entry by a direct write and updates the watermark in
+the same cycle. In the next cycle it reads the done flags as the received mask
+and returns the shares of the ports not seen. A handle is freed once its
+received mask is read and every accepted port has closed.
+
+A tombstone hit always counts. The header is late, or refused where the
+tombstone is that of a lossy refusal, and the accept is rejected. The table
+forgets a tombstone by a direct write of the way state, as for a retire. The
+model can make that write at the end of any cycle in which an operation of
+the tombstone's ID is in the lane, after the commits of the cycle, so a
+retire or a lossy refusal can also leave a free way. Traffic of other sets
+moves the newest ID at any time, so every tombstone is treated as one whose
+expiry is due. No other operation can see the expiry, and the tag of a freed
+way is cleared, as no compare reads it. The way starts with a tombstone of an
+earlier event with ID 0. Operations of ID 0 one to three stages behind its
+expiry can find the tombstone or miss, and those behind an open of ID 0 that
+follows the miss must see the open. A lossy refusal chooses its tombstone's
+way in stage 3 and writes it in stage 4 with its watermark update. The next
+decide takes both forwarded from stage 4, and a header decided in the same
+cycle as a refused accept takes both from the accept. Both slots compare, so
+an accept that meets an open event or a tombstone is rejected.
 
 An atomic reference steps in the same order: the stage 4 results of a cycle
 (accept slot first), then the done flags written in that cycle, then the
 commits. The model checks that every stage 4 result equals the reference
 result, that the received mask equals the reference's, that the ledger equals
 the reference ledger whenever no received mask is pending, that no handle or
-table entry is opened twice, and that no header is accepted into an event after
-its commit. A refusal may differ from the reference only where a release
-happened between stage 3 and stage 4 (see test case 6).
+table entry is opened twice, that the way and the CAM never hold one ID, and
+that no header is accepted into an event after its commit. The reference
+counts a header of a closed or refused event as late or as refused from the
+tombstone that the stored table holds when it steps. Where a tombstone of an
+operation's ID was freed, or replaced by an open or a refusal, while the
+operation was in the lane, the specification leaves the outcome free, and the
+result may equal the reference result with or without that tombstone. An
+orphan decided in the cycle that a commit moves the watermark past its ID may
+also be late (see case 12). A refusal (a retry, a held accept or a lossy drop)
+may differ from the reference only where a release happened between stage 3
+and stage 4 (see test case 6).
 
 .. list-table:: ID lane model sizes
    :header-rows: 1
@@ -136,22 +196,27 @@ happened between stage 3 and stage 4 (see test case 6).
    * - Handles
      - 2
    * - Table
-     - 1 set of 1 way and 1 CAM entry
+     - 1 set of 1 way and 1 CAM entry, the way starting with a tombstone of
+       an earlier event with ID 0
    * - Event IDs
      - 0 to 2, sent in ascending order by each port, no wrap
    * - Classes
-     - 1, lossless and ID-ordered
+     - 1, ID-ordered, lossless or lossy
    * - Shares
      - 4
    * - Accepts
      - 0 to 2 in order, one in the lane at a time
 
-Both building modes are checked in one run. The ID lane model leaves out ID
-wraparound and the watermark pull-forward, lossy and completion-ordered classes,
-other sets (every operation hits the same set, so the set compare of the
-forwarding logic is not exercised), the egress and walker (a handle is freed as
-soon as its conditions hold, which is the fastest reuse), and more than one
-accept in the lane.
+Both building modes, each with the class lossless or lossy, are checked in
+one run. The ID lane model leaves out ID wraparound, the newest ID and the
+2^30 rule (the expiry can come at any cycle, and the starting tombstone stands
+for an earlier use of ID 0), the class of a tombstone (a hit counts whatever
+the class), more than one way per set (an open can only take the one way, so
+the choice of a free way over a tombstone is covered by the message model
+alone), completion-ordered classes, other sets (every operation hits the
+same set, so the set compare of the forwarding logic is not exercised), the
+egress and walker (a handle is freed as soon as its conditions hold, which
+is the fastest reuse), and more than one accept in the lane.
 
 Out-of-order model
 ------------------
@@ -263,10 +328,10 @@ model-checked.
 Results
 -------
 
-The first two rows are the figures of ``make model`` on an 8-core machine
-shared with other jobs. The out-of-order model was run alone with two
-verifier threads on the same machine under heavy load, where it is close to
-the five-minute limit. Run times depend on the load.
+The figures are those of one ``make model MODEL_THREADS=2`` run on an 8-core
+machine shared with other jobs, under a load of about 7 to 10. Run times
+depend on the load, and the message model is the closest to the five-minute
+limit.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -277,28 +342,37 @@ the five-minute limit. Run times depend on the load.
      - Run time
      - Result
    * - evb_protocol
-     - 1,631,324
-     - 8,092,295
-     - 77 s
-     - no error, liveness holds
+     - 8,688,843
+     - 49,264,798
+     - 228 s
+     - no error (liveness not run)
    * - evb_id_lane
-     - 870,810
-     - 2,271,608
-     - 35 s
+     - 2,741,900
+     - 6,797,583
+     - 154 s
      - no error
    * - evb_out_of_order
      - 5,335,519
      - 28,126,231
-     - 238 s
+     - 163 s
      - no error
 
 Counterexamples and decisions
 -----------------------------
 
-Each counterexample below was found by a run of the design as first described
-in *Brandenburg-EVB design*, section Event table, or, for cases 7 to 9, by a
-run of the out-of-order model with one condition of the design removed. The models now contain the
-fix, and each decision must go into the specification.
+The counterexamples below were found by these runs:
+
+* cases 1 to 6, runs of the design as first described in *Brandenburg-EVB
+  design*, section Event table;
+* cases 7 to 9, runs of the out-of-order model with one condition of the
+  design removed;
+* case 10, a run of the message model with a tombstone rule that was proposed
+  for *Brandenburg-EVB interface specification*, section Late fragments, and
+  not adopted;
+* cases 11 and 12, the first runs of the ID lane model with tombstone expiry.
+
+The models now contain the fix, and each decision must go into the
+specification.
 
 1. **Handle freed while a late fragment waits for the walker** (message model).
    The design frees a handle once the event is closed, every accepted port has
@@ -371,6 +445,55 @@ fix, and each decision must go into the specification.
    ID 0 a second time. Decision: a handle is freed only after the retire and
    watermark update of its close.
 
+10. **Tombstone revived by its class watermark** (message model, data-driven,
+    with a tombstone hit counted only while the watermark of the tombstone's
+    class covers the ID, and a tombstone forgotten once its ID leaves the live
+    span). Class 0 event 0 times out with port 1 silent, so way 0 keeps a
+    tombstone of ID 0 and class 0. IDs 1 to 5 pass without an open, and the
+    2^30 rule clears the class 0 watermark, so the tombstone no longer counts.
+    ID 0 returns as a class 1 event, and port 1 sends its header. Before that
+    header is decided, class 0 event 1 opens in way 1 (way 0 holds the
+    tombstone) and times out, which sets the class 0 watermark to 1. The
+    tombstone of ID 0 counts again, and the header of the new event 0 is
+    dropped as a late fragment of class 0, although the watermark of its own
+    class is clear. At full size a watermark that has moved 2^31 past a
+    tombstone comes back to it after the next 2^31 IDs, so no watermark can
+    tell an old tombstone from a current one. Decision: a tombstone hit is
+    never judged by a watermark. It counts for as long as the tombstone is
+    held, and the table forgets a tombstone by expiry against the newest ID.
+    It can free the tombstone once the newest ID has moved more than 2^30
+    past it, and must free it before the newest ID has moved 2^31 past it, so
+    a returning ID never meets it. The message model now frees a tombstone at
+    any step once the newest issued ID is more than 1 past it, and before its
+    ID is issued again, and finds no error. With that last condition removed,
+    so that a tombstone can stay until its ID returns, it finds the header of
+    the returning event dropped by the old tombstone in 17 steps.
+
+11. **Retry behind a rejected accept** (ID lane, trigger-driven). The accept of
+    ID 0 and a header of ID 0 from port 1 one cycle behind it enter the lane.
+    The accept compares against the starting tombstone, which is then freed,
+    so the header misses. The accept is rejected, and the header is decided in
+    the cycle of the accept's stage 4 write of the newest processed accept. It
+    reads the old value and is answered retry, where the reference finds an
+    orphan. Decision: the newest processed accept changes at the end of the
+    accept's decide cycle, as the watermarks do, so the next header decide
+    sees it. The ID lane model forwards it from stage 4 to stage 3.
+
+12. **Orphan decided as a newer event closes** (ID lane, trigger-driven,
+    lossy). The accept of ID 0 is rejected by the starting tombstone. The
+    accept of ID 1 opens in the way and replaces the tombstone, so a header
+    of ID 0 that follows misses, and because the accept of ID 0 has been
+    processed it is decided an orphan. Event 1 times out in the cycle of that
+    decision, and the commit moves the watermark past ID 0. The reference,
+    which steps the commit before the header's stage 4, finds the header late.
+    Both outcomes drop the header, but they are counted and recorded
+    differently. At full size the same race needs only an accept that is
+    rejected for its ID and the close of a newer event of its class. Decision:
+    the order of a header decision and the close of another event in the same
+    cycle is free, so such a header is an orphan or late. The ID lane model
+    accepts either, and *Brandenburg-EVB interface specification*, section
+    Requests that meet, lists the race.
+
 Other decisions
 ---------------
 
@@ -390,6 +513,9 @@ These were needed to write the models and must also go into the specification.
   between the two would otherwise sleep with a place free.
 * A dropped lossy event moves its class's watermark in the decision, so its
   later headers are late even when no tombstone is written.
+* A lossy refusal chooses the way of its tombstone in the decision, as an open
+  does. If every way was open then, no tombstone is written, even when a way
+  is retired before the write.
 
 Open points
 -----------
@@ -402,9 +528,10 @@ These follow from the models but are not shown by a counterexample.
   returns, and the first header of the new event hits it and is dropped as
   late. The table therefore frees a tombstone once the newest ID seen is two
   or three quarters of the ID space past it, which the newest ID must pass
-  through before it can come round. The message model cannot reach this case
-  because of its live span, and the top-level test ``tb/id_wrap_tombstone``
-  covers it.
+  through before it can come round. The message model reaches this case at
+  its own scale, where a tombstone can stay until its ID is about to return,
+  and the top-level tests ``tb/id_wrap_tombstone`` and
+  ``tb/id_wrap_two_classes`` cover it at full size.
 * **Per-event state writes.** In trigger-driven mode the accept slot's open and
   the header slot's seen update can write the per-event state in the same cycle.
   The seen masks must therefore be in flops, or the open must not need a write
@@ -490,5 +617,34 @@ The expected outcomes assume the decisions above.
    * - Tombstone after a wrap
      - Open and close an event with ID x. Then send events whose IDs step
        through the 32-bit space in increments below 2^30 and map to other sets,
-       until the ID returns to x, and send event x again.
+       until the ID returns to x, and send event x again. The top-level test
+       ``tb/id_wrap_tombstone`` and the event table test
+       ``event_table_tomb_stale`` run this in both building modes.
      - Event x opens and is built. It is not dropped as late.
+   * - Tombstone revived by its class watermark
+     - Data-driven. Close event x of class 1, send class 1 events whose IDs
+       step round the 32-bit space by 2^30, then event x + 1 of class 1, so
+       that the class 1 watermark has come round past x. Send event x as class
+       0 (top-level test ``tb/id_wrap_two_classes``). Headers of a remembered
+       ID with another class field, and headers as the newest ID moves 2^30
+       and 2^31 past a remembered ID, are covered by the event table tests
+       ``event_table_tomb_class_field``, ``event_table_tomb_expiry`` and
+       ``event_table_tomb_forget_race``.
+     - Event x of class 0 opens and is built, and none of its fragments is
+       late. A header of a remembered ID is dropped under the remembered
+       class until the newest ID has moved more than 2^30 past it, either
+       outcome is accepted until the table must forget it, and after that the
+       header is treated as that of a new event.
+   * - Retry behind a rejected accept
+     - Trigger-driven. Remember event x of class 0, and move the newest ID
+       2^31 past x. In the cycles around the move, send an accept of ID x of
+       class 1 and a header of ID x one cycle behind it.
+     - The accept is rejected or opens event x. If it is rejected, the header
+       is late under class 0 or an orphan, and it is never held for retry.
+   * - Orphan decided as a newer event closes
+     - Trigger-driven. Send the accepts of IDs x + 1 and x of one class, so
+       that the accept of x is rejected. Send a header of ID x so that it is
+       decided in the cycle that event x + 1 times out (sweep the header over
+       the 4 cycles around the deadline).
+     - The header is an orphan or late, and is counted and recorded once as
+       such.

@@ -21,9 +21,10 @@ type
   way_state_t: enum {WAY_FREE, WAY_OPEN, WAY_TOMB};
   hit_t: enum {HIT_NONE, HIT_OPEN, HIT_TOMB};
   result_t: enum {RESULT_ACCEPT, RESULT_OPEN, RESULT_DUPLICATE, RESULT_LATE,
-                  RESULT_RETRY, RESULT_ORPHAN, RESULT_REJECT, RESULT_HOLD};
+                  RESULT_RETRY, RESULT_ORPHAN, RESULT_REJECT, RESULT_HOLD,
+                  RESULT_DROP, RESULT_REFUSED};
   port_state_t: enum {PORT_IDLE, PORT_LOOKUP, PORT_FRAGMENT};
-  event_state_t: enum {EVENT_NONE, EVENT_OPEN, EVENT_CLOSED};
+  event_state_t: enum {EVENT_NONE, EVENT_OPEN, EVENT_CLOSED, EVENT_DROPPED};
 
   op_t: record
     valid: boolean;
@@ -32,16 +33,21 @@ type
     tag_valid: boolean;
     tag: id_t;
     hit: hit_t;
+    tomb_dropped: boolean;
     handle: handle_t;
     result: result_t;
     in_way: boolean;
     released: boolean;
+    forgotten: boolean;
+    forgotten_dropped: boolean;
+    close_race: boolean;
   end;
 
   table_t: record
     way_state: way_state_t;
     way_tag_valid: boolean;
     way_tag: id_t;
+    way_dropped: boolean;
     way_handle: handle_t;
     cam_valid: boolean;
     cam_id: id_t;
@@ -69,6 +75,7 @@ type
 
 var
   mode: mode_t;
+  lossless: boolean;
 
   -- Pipeline registers
   lane: array [slot_t] of array [stage_t] of op_t;
@@ -77,6 +84,7 @@ var
   tag_ram_valid: boolean;
   tag_ram: id_t;
   way_state: way_state_t;
+  way_dropped: boolean;
   way_handle: handle_t;
   cam_valid: boolean;
   cam_id: id_t;
@@ -135,21 +143,29 @@ begin
   end;
 end;
 
--- Apply a decided open to a table view
+-- Apply a decided open or drop to a table view
 
-procedure view_open(var t: table_t; o: op_t);
+procedure view_write(var t: table_t; o: op_t);
 begin
   if o.valid & o.result = RESULT_OPEN then
     if o.in_way then
       t.way_state := WAY_OPEN;
       t.way_tag_valid := true;
       t.way_tag := o.id;
+      undefine t.way_dropped;
       t.way_handle := o.handle;
     else
       t.cam_valid := true;
       t.cam_id := o.id;
       t.cam_handle := o.handle;
     end;
+  end;
+  if o.valid & o.result = RESULT_DROP & o.in_way then
+    t.way_state := WAY_TOMB;
+    t.way_tag_valid := true;
+    t.way_tag := o.id;
+    t.way_dropped := true;
+    undefine t.way_handle;
   end;
 end;
 
@@ -163,6 +179,11 @@ begin
     t.way_tag := tag_ram;
   else
     undefine t.way_tag;
+  end;
+  if way_state = WAY_TOMB then
+    t.way_dropped := way_dropped;
+  else
+    undefine t.way_dropped;
   end;
   if way_state = WAY_OPEN then
     t.way_handle := way_handle;
@@ -183,6 +204,7 @@ end;
 
 procedure compare(t: table_t; var o: op_t);
 begin
+  undefine o.tomb_dropped;
   if t.way_state = WAY_OPEN & t.way_tag_valid & t.way_tag = o.id then
     o.hit := HIT_OPEN;
     o.handle := t.way_handle;
@@ -191,6 +213,7 @@ begin
     o.handle := t.cam_handle;
   elsif t.way_state = WAY_TOMB & t.way_tag_valid & t.way_tag = o.id then
     o.hit := HIT_TOMB;
+    o.tomb_dropped := t.way_dropped;
     undefine o.handle;
   else
     o.hit := HIT_NONE;
@@ -198,9 +221,21 @@ begin
   end;
 end;
 
+-- Admission of a lossy or lossless open
+
+function refusal(slot: slot_t): result_t;
+begin
+  if lossless & slot = SLOT_ACCEPT then
+    return RESULT_HOLD;
+  elsif lossless then
+    return RESULT_RETRY;
+  end;
+  return RESULT_DROP;
+end;
+
 -- Reference result of one operation
 
-function reference_result(slot: slot_t; o: op_t): result_t;
+function reference_result(slot: slot_t; o: op_t; remembered: boolean; dropped: boolean): result_t;
 var e: reference_event_t; free_handle: boolean; open_count: 0..EVENT_COUNT;
 begin
   e := reference[o.id];
@@ -211,14 +246,18 @@ begin
     end;
   end;
   free_handle := (exists h: handle_t do !handle_used[h] end) & open_count < 2;
+
   if slot = SLOT_ACCEPT then
-    if older_or_equal(reference_newest_accepted, o.id) then
+    if older_or_equal(reference_newest_accepted, o.id) | e.state = EVENT_OPEN | remembered then
       return RESULT_REJECT;
     end;
     if reference_ledger >= PORT_COUNT & free_handle then
       return RESULT_OPEN;
     end;
-    return RESULT_HOLD;
+    if lossless then
+      return RESULT_HOLD;
+    end;
+    return RESULT_DROP;
   end;
 
   if e.state = EVENT_OPEN then
@@ -227,7 +266,13 @@ begin
     end;
     return RESULT_ACCEPT;
   end;
-  if e.state = EVENT_CLOSED | older_or_equal(reference_watermark, o.id) then
+  if remembered then
+    if dropped then
+      return RESULT_REFUSED;
+    end;
+    return RESULT_LATE;
+  end;
+  if e.state = EVENT_CLOSED | e.state = EVENT_DROPPED | older_or_equal(reference_watermark, o.id) then
     return RESULT_LATE;
   end;
   if mode = TRIGGER_DRIVEN then
@@ -242,7 +287,10 @@ begin
   if reference_ledger >= PORT_COUNT & free_handle then
     return RESULT_OPEN;
   end;
-  return RESULT_RETRY;
+  if lossless then
+    return RESULT_RETRY;
+  end;
+  return RESULT_DROP;
 end;
 
 -- Stage 3 decision
@@ -250,11 +298,17 @@ end;
 procedure decide(slot: slot_t; var o: op_t; ahead: table_t; opening: op_t; s4_accept: op_t; s4_header: op_t);
 var seen: boolean; free_handle: boolean; h: handle_t;
     used: array [handle_t] of boolean; shares: 0..SHARE_POOL; opened: register_t;
+    mark: register_t; processed: register_t;
 begin
-  -- Take the handle and shares of the open in stage 4
+  -- Take the handle, shares and registers of an open or drop ahead
   used := handle_used;
   shares := ledger;
   opened := newest_open;
+  mark := watermark;
+  processed := newest_processed;
+  if s4_accept.valid & s4_accept.result != RESULT_HOLD then
+    advance(processed, s4_accept.id);
+  end;
   for s: slot_t do
     if s = SLOT_ACCEPT & s4_accept.valid & s4_accept.result = RESULT_OPEN then
       used[s4_accept.handle] := true;
@@ -265,6 +319,17 @@ begin
       shares := shares - PORT_COUNT;
       advance(opened, s4_header.id);
     end;
+  end;
+  for s: slot_t do
+    if s = SLOT_ACCEPT & s4_accept.valid & s4_accept.result = RESULT_DROP then
+      advance(mark, s4_accept.id);
+    end;
+    if s = SLOT_HEADER & s4_header.valid & s4_header.result = RESULT_DROP then
+      advance(mark, s4_header.id);
+    end;
+  end;
+  if slot = SLOT_HEADER & opening.valid & opening.result = RESULT_DROP then
+    advance(mark, opening.id);
   end;
   free_handle := exists x: handle_t do !used[x] end;
 
@@ -285,12 +350,12 @@ begin
   end;
 
   if slot = SLOT_ACCEPT then
-    if older_or_equal(newest_accepted, o.id) then
+    if older_or_equal(newest_accepted, o.id) | o.hit != HIT_NONE then
       o.result := RESULT_REJECT;
     elsif shares >= PORT_COUNT & free_handle & (ahead.way_state != WAY_OPEN | !ahead.cam_valid) then
       o.result := RESULT_OPEN;
     else
-      o.result := RESULT_HOLD;
+      o.result := refusal(slot);
     end;
   elsif o.hit = HIT_OPEN then
     if seen then
@@ -298,10 +363,16 @@ begin
     else
       o.result := RESULT_ACCEPT;
     end;
-  elsif o.hit = HIT_TOMB | older_or_equal(watermark, o.id) then
+  elsif o.hit = HIT_TOMB then
+    if o.tomb_dropped then
+      o.result := RESULT_REFUSED;
+    else
+      o.result := RESULT_LATE;
+    end;
+  elsif older_or_equal(mark, o.id) then
     o.result := RESULT_LATE;
   elsif mode = TRIGGER_DRIVEN then
-    if !newest_processed.valid | o.id > newest_processed.id then
+    if !processed.valid | o.id > processed.id then
       o.result := RESULT_RETRY;
     else
       o.result := RESULT_ORPHAN;
@@ -311,8 +382,12 @@ begin
   elsif shares >= PORT_COUNT & free_handle & (ahead.way_state != WAY_OPEN | !ahead.cam_valid) then
     o.result := RESULT_OPEN;
   else
-    o.result := RESULT_RETRY;
+    o.result := refusal(slot);
   end;
+
+  o.close_race := false;
+  undefine o.hit;
+  undefine o.tomb_dropped;
 
   -- Pick the lowest free handle and the way before the CAM
   if o.result = RESULT_OPEN then
@@ -322,22 +397,67 @@ begin
     end;
     o.handle := h;
     o.in_way := ahead.way_state != WAY_OPEN;
+  elsif o.result = RESULT_DROP then
+    -- Choose the way of the tombstone now, so a retire before the write does not add one
+    o.in_way := ahead.way_state != WAY_OPEN;
   else
     undefine o.in_way;
   end;
 end;
 
+-- Note a tombstone forgotten while an operation of its ID is in the lane
+
+procedure note_forgotten(var o: op_t; id: id_t; dropped: boolean);
+begin
+  if o.valid then
+    if o.id = id then
+      o.forgotten := true;
+      o.forgotten_dropped := dropped;
+    end;
+  end;
+end;
+
+-- Tombstone held in the stored way, if any
+
+function stored_tomb(var id: id_t; var dropped: boolean): boolean;
+begin
+  if way_state = WAY_TOMB & tag_ram_valid then
+    id := tag_ram;
+    dropped := way_dropped;
+    return true;
+  end;
+  return false;
+end;
+
 -- Stage 4 write and the reference step
 
 procedure write_back(slot: slot_t; var o: op_t);
-var expected: result_t; h: handle_t;
+var expected: result_t; h: handle_t; remembered: boolean;
 begin
   -- Turn a hit on a handle committed since stage 3 into a late drop
   if (o.result = RESULT_ACCEPT | o.result = RESULT_DUPLICATE) & closed[o.handle] then
     o.result := RESULT_LATE;
   end;
 
-  expected := reference_result(slot, o);
+  -- Take the remembered event from the stored table, which stage 4 writes in order
+  remembered := way_state = WAY_TOMB & tag_ram_valid & tag_ram = o.id;
+  if remembered then
+    expected := reference_result(slot, o, true, way_dropped);
+  else
+    expected := reference_result(slot, o, false, false);
+  end;
+
+  -- An orphan decided in the cycle a close moved the watermark past its ID may also be late
+  if o.close_race & o.result = RESULT_ORPHAN & expected = RESULT_LATE then
+    expected := o.result;
+  end;
+
+  -- A tombstone forgotten since stage 1 leaves both outcomes free
+  if o.forgotten & !remembered then
+    if o.result = reference_result(slot, o, true, o.forgotten_dropped) then
+      expected := o.result;
+    end;
+  end;
   if o.result = RESULT_ACCEPT then
     assert handle_used[o.handle] & event_id[o.handle] = o.id "header accepted into another event";
     assert !closed[o.handle] "header accepted into a closed event after its commit";
@@ -347,8 +467,13 @@ begin
     assert reference[o.id].state = EVENT_NONE "double open of one event ID";
     assert ledger >= PORT_COUNT "ledger overdrawn";
   end;
-  -- A refusal decided before a release carries the old release count, so the port re-sends at once
-  if (o.result = RESULT_RETRY | o.result = RESULT_HOLD) & expected = RESULT_OPEN then
+  if o.result = RESULT_DROP then
+    assert reference[o.id].state = EVENT_NONE "drop of an event already opened or dropped";
+  end;
+  -- A refusal decided before a release carries the old release count, so the port re-sends at once.
+  -- A lossy class drops on the admission state of its decision.
+  if (o.result = RESULT_RETRY | o.result = RESULT_HOLD | o.result = RESULT_DROP)
+     & expected = RESULT_OPEN then
     assert o.released "refused on stale admission state with no release to wake the port";
   else
     assert o.result = expected "pipelined result differs from the atomic reference";
@@ -370,6 +495,7 @@ begin
       tag_ram_valid := true;
       tag_ram := o.id;
       way_state := WAY_OPEN;
+      undefine way_dropped;
       way_handle := h;
     else
       assert !cam_valid "open overwrote a valid CAM entry";
@@ -398,6 +524,23 @@ begin
     h := o.handle;
     seen_ram[h][o.port] := true;
     reference[o.id].seen[o.port] := true;
+  case RESULT_DROP:
+    -- Write the tombstone in the way chosen by the decision, together with the watermark update
+    if o.in_way then
+      assert way_state != WAY_OPEN "tombstone overwrote an open way";
+      tag_ram_valid := true;
+      tag_ram := o.id;
+      way_state := WAY_TOMB;
+      way_dropped := true;
+      undefine way_handle;
+    end;
+    advance(watermark, o.id);
+    reference[o.id].state := EVENT_DROPPED;
+    advance(reference_watermark, o.id);
+    if slot = SLOT_ACCEPT then
+      advance(newest_accepted, o.id);
+      advance(reference_newest_accepted, o.id);
+    end;
   end;
 
   -- Mark an accept processed
@@ -434,6 +577,7 @@ begin
   -- Retire the way or free the CAM entry
   if way_state = WAY_OPEN & way_handle = h then
     way_state := WAY_TOMB;
+    way_dropped := false;
     undefine way_handle;
   else
     assert cam_valid & cam_handle = h "commit of a handle the table does not hold";
@@ -456,19 +600,23 @@ end;
 
 -- Configurations
 
-ruleset selected_mode: mode_t do
+ruleset selected_mode: mode_t; selected_lossless: boolean do
 startstate "configure"
 begin
   mode := selected_mode;
+  lossless := selected_lossless;
   for s: slot_t do
     for k: stage_t do
       undefine lane[s][k];
       lane[s][k].valid := false;
     end;
   end;
-  tag_ram_valid := false;
-  undefine tag_ram;
-  way_state := WAY_FREE;
+
+  -- Start with a tombstone of an earlier event with ID 0, which the table may forget at any cycle
+  tag_ram_valid := true;
+  tag_ram := 0;
+  way_state := WAY_TOMB;
+  way_dropped := false;
   undefine way_handle;
   cam_valid := false;
   undefine cam_id;
@@ -486,6 +634,8 @@ begin
   ledger := SHARE_POOL;
   watermark.valid := false;
   undefine watermark.id;
+  reference_watermark.valid := false;
+  undefine reference_watermark.id;
   newest_open.valid := false;
   undefine newest_open.id;
   newest_accepted.valid := false;
@@ -510,8 +660,6 @@ begin
     undefine reference[i].received;
   end;
   reference_ledger := SHARE_POOL;
-  reference_watermark.valid := false;
-  undefine reference_watermark.id;
   reference_newest_open.valid := false;
   undefine reference_newest_open.id;
   reference_newest_accepted.valid := false;
@@ -546,6 +694,12 @@ var
   capture_now: array [handle_t] of boolean;
   freed_now: array [handle_t] of boolean;
   release_now: boolean;
+  tomb_before: boolean;
+  tomb_id: id_t;
+  tomb_dropped: boolean;
+  tomb_after: boolean;
+  after_id: id_t;
+  after_dropped: boolean;
 begin
   -- Take the stage registers
   for s: slot_t do
@@ -564,42 +718,47 @@ begin
 
   -- Decide in stage 3 with the stage 4 writes forwarded
   stored_table(ahead);
-  view_open(ahead, s4[SLOT_ACCEPT]);
-  view_open(ahead, s4[SLOT_HEADER]);
+  view_write(ahead, s4[SLOT_ACCEPT]);
+  view_write(ahead, s4[SLOT_HEADER]);
   if s3[SLOT_ACCEPT].valid then
     decide(SLOT_ACCEPT, s3[SLOT_ACCEPT], ahead, s3[SLOT_HEADER], s4[SLOT_ACCEPT], s4[SLOT_HEADER]);
   end;
-  view_open(ahead, s3[SLOT_ACCEPT]);
+  view_write(ahead, s3[SLOT_ACCEPT]);
   if s3[SLOT_HEADER].valid then
+    -- Compare a miss again with the accept decided in this cycle forwarded
     if s3[SLOT_HEADER].hit = HIT_NONE then
       compare(ahead, s3[SLOT_HEADER]);
     end;
     decide(SLOT_HEADER, s3[SLOT_HEADER], ahead, s3[SLOT_ACCEPT], s4[SLOT_ACCEPT], s4[SLOT_HEADER]);
   end;
-  view_open(ahead, s3[SLOT_HEADER]);
+  view_write(ahead, s3[SLOT_HEADER]);
 
   -- Compare in stage 2 against the tag read in stage 1, with later results forwarded
-  if s2[SLOT_HEADER].valid then
-    stored_table(ahead);
-    ahead.way_tag_valid := s2[SLOT_HEADER].tag_valid;
-    if s2[SLOT_HEADER].tag_valid then
-      ahead.way_tag := s2[SLOT_HEADER].tag;
-    else
-      undefine ahead.way_tag;
+  for s: slot_t do
+    if s2[s].valid then
+      stored_table(ahead);
+      ahead.way_tag_valid := s2[s].tag_valid;
+      if s2[s].tag_valid then
+        ahead.way_tag := s2[s].tag;
+      else
+        undefine ahead.way_tag;
+      end;
+      view_write(ahead, s4[SLOT_ACCEPT]);
+      view_write(ahead, s4[SLOT_HEADER]);
+      view_write(ahead, s3[SLOT_ACCEPT]);
+      view_write(ahead, s3[SLOT_HEADER]);
+      compare(ahead, s2[s]);
+      undefine s2[s].tag_valid;
+      undefine s2[s].tag;
     end;
-    view_open(ahead, s4[SLOT_ACCEPT]);
-    view_open(ahead, s4[SLOT_HEADER]);
-    view_open(ahead, s3[SLOT_ACCEPT]);
-    view_open(ahead, s3[SLOT_HEADER]);
-    compare(ahead, s2[SLOT_HEADER]);
   end;
 
   -- Read the tag in stage 1 with the stage 4 write forwarded
   for s: slot_t do
     if s1[s].valid then
       stored_table(ahead);
-      view_open(ahead, s4[SLOT_ACCEPT]);
-      view_open(ahead, s4[SLOT_HEADER]);
+      view_write(ahead, s4[SLOT_ACCEPT]);
+      view_write(ahead, s4[SLOT_HEADER]);
       s1[s].tag_valid := ahead.way_tag_valid;
       if ahead.way_tag_valid then
         s1[s].tag := ahead.way_tag;
@@ -607,10 +766,22 @@ begin
     end;
   end;
 
-  -- Write stage 4, accept slot first
+  -- Write stage 4, accept slot first, and note a tombstone that an open or drop replaces
   for s: slot_t do
     if s4[s].valid then
+      tomb_before := stored_tomb(tomb_id, tomb_dropped);
       write_back(s, s4[s]);
+      tomb_after := stored_tomb(after_id, after_dropped);
+      if tomb_before & !(tomb_after & after_id = tomb_id) then
+        for t: slot_t do
+          note_forgotten(s1[t], tomb_id, tomb_dropped);
+          note_forgotten(s2[t], tomb_id, tomb_dropped);
+          note_forgotten(s3[t], tomb_id, tomb_dropped);
+          if t = SLOT_HEADER & s = SLOT_ACCEPT then
+            note_forgotten(s4[t], tomb_id, tomb_dropped);
+          end;
+        end;
+      end;
     end;
   end;
 
@@ -654,6 +825,15 @@ begin
   for h: handle_t do
     if commit_now[h] then
       commit(h);
+    end;
+  end;
+
+  -- Note an orphan decided in the cycle a close moved the watermark past its ID
+  for s: slot_t do
+    if s3[s].valid then
+      if s3[s].result = RESULT_ORPHAN & older_or_equal(watermark, s3[s].id) then
+        s3[s].close_race := true;
+      end;
     end;
   end;
 
@@ -703,13 +883,46 @@ begin
     lane[SLOT_HEADER][1].valid := true;
     lane[SLOT_HEADER][1].port := header_port;
     lane[SLOT_HEADER][1].id := header_id;
+    lane[SLOT_HEADER][1].forgotten := false;
   end;
   if accept_in then
     lane[SLOT_ACCEPT][1].valid := true;
     lane[SLOT_ACCEPT][1].id := next_accept;
+    lane[SLOT_ACCEPT][1].forgotten := false;
     next_accept := next_accept + 1;
   end;
 end;
+end;
+
+-- Tombstone expiry at the end of a cycle, by a direct write of the way state
+
+-- A retire or lossy drop of that cycle can be expired at once, which stands for the write of a free way.
+-- Only operations of the tombstone's ID can see the expiry, so it is taken only while one is in the lane.
+rule "expire tombstone"
+  way_state = WAY_TOMB & tag_ram_valid
+  & (exists s: slot_t do
+       exists k: stage_t do lane[s][k].valid & lane[s][k].id = tag_ram end
+     end)
+==>
+var id: id_t; dropped: boolean;
+begin
+  id := tag_ram;
+  dropped := way_dropped;
+  way_state := WAY_FREE;
+  undefine way_dropped;
+
+  -- Clear the tag as well, which no compare reads in a free way
+  tag_ram_valid := false;
+  undefine tag_ram;
+
+  -- Note the expiry in the operations that may have seen the tombstone
+  for s: slot_t do
+    for k: stage_t do
+      if k > 1 then
+        note_forgotten(lane[s][k], id, dropped);
+      end;
+    end;
+  end;
 end;
 
 -- Invariants
@@ -719,3 +932,6 @@ invariant "ledger matches the atomic reference"
 
 invariant "one table entry per open event"
   !(way_state = WAY_OPEN & cam_valid & way_handle = cam_handle);
+
+invariant "one ID in one table entry"
+  !(way_state != WAY_FREE & tag_ram_valid & cam_valid & tag_ram = cam_id);

@@ -6,9 +6,10 @@ const
   CLASS_COUNT: 2;
   ID_COUNT: 6;
   ID_HALF: 3;
-  ID_QUARTER: 1;
   ID_LIVE_SPAN: 2;
   ID_SEND_SPAN: 1;
+  ID_EXPIRY_SPAN: 1;
+  WAY_COUNT: 2;
   FIFO_DEPTH: 1;
   SHARE_POOL: 3;
   BURST_LIMIT: 2;
@@ -16,6 +17,7 @@ const
 type
   port_t: scalarset(PORT_COUNT);
   handle_t: scalarset(HANDLE_COUNT);
+  way_index_t: 0..WAY_COUNT-1;
   queue_index_t: 0..HANDLE_COUNT-1;
   class_t: 0..CLASS_COUNT-1;
   id_t: 0..ID_COUNT-1;
@@ -27,7 +29,7 @@ type
 
   mode_t: enum {TRIGGER_DRIVEN, DATA_DRIVEN};
   way_state_t: enum {WAY_FREE, WAY_OPEN, WAY_TOMB};
-  reason_t: enum {CLOSE_COMPLETE, CLOSE_TIMEOUT, CLOSE_DROPPED};
+  reason_t: enum {CLOSE_COMPLETE, CLOSE_TIMEOUT};
   handle_state_t: enum {HANDLE_FREE, HANDLE_OPEN, HANDLE_CLOSED};
   fragment_state_t: enum {FRAGMENT_NONE, FRAGMENT_OPEN, FRAGMENT_IN, FRAGMENT_LATE, FRAGMENT_OUT};
   port_state_t: enum {PORT_IDLE, PORT_LOOKUP, PORT_RETRY, PORT_FRAGMENT};
@@ -63,12 +65,11 @@ type
     done: array [port_t] of boolean;
     fragment: array [port_t] of fragment_state_t;
     late_walk: array [port_t] of boolean;
-    reason: reason_t;
     discard: boolean;
     linked: boolean;
     finished: boolean;
     walk_pending: boolean;
-    in_way: boolean;
+    way: way_index_t;
   end;
 
   expiry_t: record
@@ -78,14 +79,6 @@ type
 
   way_t: record
     state: way_state_t;
-    id: id_t;
-    class: class_t;
-    handle: handle_t;
-    reason: reason_t;
-  end;
-
-  cam_t: record
-    valid: boolean;
     id: id_t;
     class: class_t;
     handle: handle_t;
@@ -127,8 +120,7 @@ var
   handle: array [handle_t] of handle_rec_t;
   descriptor: array [handle_t] of array [port_t] of descriptor_t;
   expiry: array [handle_t] of expiry_t;
-  way: way_t;
-  cam: cam_t;
+  way: array [way_index_t] of way_t;
   watermark: array [class_t] of id_register_t;
   newest_open: array [class_t] of id_register_t;
   newest_accepted: array [class_t] of id_register_t;
@@ -168,23 +160,14 @@ begin
   end;
 end;
 
--- Pull an idle register forward
+-- Clear a register that has left the live span, the scaled 2^30 rule
 
-procedure pull_forward(var r: id_register_t; id: id_t);
+procedure forget(var r: id_register_t; n: id_t);
 begin
-  if r.valid & newer(id, r.id) & distance(id, r.id) > ID_QUARTER then
-    r.id := (id + ID_COUNT - ID_QUARTER) % ID_COUNT;
+  if r.valid & distance(n, r.id) > ID_LIVE_SPAN then
+    r.valid := false;
+    undefine r.id;
   end;
-end;
-
-procedure pull_all_forward(id: id_t);
-begin
-  for c: class_t do
-    pull_forward(watermark[c], id);
-    pull_forward(newest_open[c], id);
-    pull_forward(newest_accepted[c], id);
-  end;
-  pull_forward(newest_processed, id);
 end;
 
 procedure advance(var r: id_register_t; id: id_t);
@@ -233,48 +216,62 @@ begin
   return n;
 end;
 
-function cam_usable(c: class_t): boolean;
-begin
-  if cam.valid then
-    return false;
-  end;
-  if config[c].lossless then
-    return true;
-  end;
-  return !exists d: class_t do d != c & config[d].enabled & config[d].lossless end;
-end;
-
 function admissible(c: class_t): boolean;
 begin
   return free_handle_count() > reserved_for_others(c)
-       & (way.state != WAY_OPEN | cam_usable(c))
+       & (exists w: way_index_t do way[w].state != WAY_OPEN end)
        & free_shares[c] >= PORT_COUNT;
 end;
 
 -- Lookup of the open events and tombstones
 
-function hit_open(id: id_t; c: class_t): boolean;
+function covers(r: id_register_t; id: id_t): boolean;
 begin
-  return (way.state = WAY_OPEN & way.id = id & way.class = c)
-       | (cam.valid & cam.id = id & cam.class = c);
+  return r.valid & (r.id = id | newer(r.id, id));
 end;
 
-function open_handle(id: id_t; c: class_t): handle_t;
+function hit_open(id: id_t): boolean;
 begin
-  if way.state = WAY_OPEN & way.id = id & way.class = c then
-    return way.handle;
+  return exists w: way_index_t do way[w].state = WAY_OPEN & way[w].id = id end;
+end;
+
+function open_way(id: id_t): way_index_t;
+begin
+  for w: way_index_t do
+    if way[w].state = WAY_OPEN & way[w].id = id then
+      return w;
+    end;
   end;
-  return cam.handle;
+  error "no open way holds the ID";
 end;
 
-function hit_tomb(id: id_t; c: class_t): boolean;
+function hit_tomb(id: id_t): boolean;
 begin
-  return way.state = WAY_TOMB & way.id = id & way.class = c;
+  return exists w: way_index_t do way[w].state = WAY_TOMB & way[w].id = id end;
+end;
+
+-- Pick the first free way, else the first tombstone
+
+function choose_way(id: id_t): way_index_t;
+begin
+  assert !hit_open(id) & !hit_tomb(id) "open or drop of an ID that a way holds";
+  for w: way_index_t do
+    if way[w].state = WAY_FREE then
+      return w;
+    end;
+  end;
+  for w: way_index_t do
+    if way[w].state = WAY_TOMB then
+      return w;
+    end;
+  end;
+  error "no way for the open";
 end;
 
 -- Open an event
 
 procedure open_event(id: id_t; c: class_t; h: handle_t);
+var w: way_index_t;
 begin
   assert !ghost[id].opened "double open of one event ID";
   assert !ghost[id].dropped "dropped event reopened";
@@ -282,22 +279,13 @@ begin
 
   assert handle[h].state = HANDLE_FREE "open of a handle in use";
 
-  -- Take the way if it is not open, else the CAM entry
-  if way.state != WAY_OPEN then
-    way.state := WAY_OPEN;
-    way.id := id;
-    way.class := c;
-    way.handle := h;
-    undefine way.reason;
-    handle[h].in_way := true;
-  else
-    assert !cam.valid "open without a way or CAM entry";
-    cam.valid := true;
-    cam.id := id;
-    cam.class := c;
-    cam.handle := h;
-    handle[h].in_way := false;
-  end;
+  -- Take a way
+  w := choose_way(id);
+  way[w].state := WAY_OPEN;
+  way[w].id := id;
+  way[w].class := c;
+  way[w].handle := h;
+  handle[h].way := w;
 
   -- Set up the handle record
   handle[h].state := HANDLE_OPEN;
@@ -309,7 +297,6 @@ begin
     handle[h].fragment[p] := FRAGMENT_NONE;
     handle[h].late_walk[p] := false;
   end;
-  undefine handle[h].reason;
   handle[h].discard := false;
   handle[h].linked := false;
   handle[h].finished := false;
@@ -329,16 +316,19 @@ end;
 -- Drop a whole event of a lossy class at open
 
 procedure drop_event(id: id_t; c: class_t);
+var w: way_index_t;
 begin
   assert !ghost[id].opened "dropping an event that was opened";
   ghost[id].dropped := true;
   ghost[id].closed := true;
-  if way.state != WAY_OPEN then
-    way.state := WAY_TOMB;
-    way.id := id;
-    way.class := c;
-    undefine way.handle;
-    way.reason := CLOSE_DROPPED;
+
+  -- Write a tombstone only where a way is not open
+  if exists x: way_index_t do way[x].state != WAY_OPEN end then
+    w := choose_way(id);
+    way[w].state := WAY_TOMB;
+    way[w].id := id;
+    way[w].class := c;
+    undefine way[w].handle;
   end;
   advance(watermark[c], id);
 end;
@@ -346,11 +336,10 @@ end;
 -- Close commit of one handle
 
 procedure commit(h: handle_t; reason: reason_t);
-var c: class_t;
+var c: class_t; w: way_index_t;
 begin
   c := handle[h].class;
   handle[h].state := HANDLE_CLOSED;
-  handle[h].reason := reason;
   ghost[handle[h].id].closed := true;
 
   -- Capture the received mask
@@ -368,19 +357,11 @@ begin
     end;
   end;
 
-  -- Retire the way to a tombstone or free the CAM entry
-  if handle[h].in_way then
-    assert way.state = WAY_OPEN & way.handle = h "commit of a handle the way does not hold";
-    way.state := WAY_TOMB;
-    undefine way.handle;
-    way.reason := reason;
-  else
-    assert cam.valid & cam.handle = h "commit of a handle the CAM does not hold";
-    cam.valid := false;
-    undefine cam.id;
-    undefine cam.class;
-    undefine cam.handle;
-  end;
+  -- Retire the way to a tombstone with the watermark update
+  w := handle[h].way;
+  assert way[w].state = WAY_OPEN & way[w].handle = h "commit of a handle the way does not hold";
+  way[w].state := WAY_TOMB;
+  undefine way[w].handle;
   advance(watermark[c], handle[h].id);
 
   -- Hand the event on
@@ -439,11 +420,12 @@ begin
   end;
   newest_processed.valid := false;
   undefine newest_processed.id;
-  way.state := WAY_FREE;
-  undefine way.id;
-  undefine way.class;
-  undefine way.handle;
-  undefine way.reason;
+  for w: way_index_t do
+    way[w].state := WAY_FREE;
+    undefine way[w].id;
+    undefine way[w].class;
+    undefine way[w].handle;
+  end;
   source_valid := false;
   undefine newest;
   burst := 0;
@@ -527,10 +509,6 @@ begin
       undefine descriptor[h][p].id;
     end;
   end;
-  cam.valid := false;
-  undefine cam.id;
-  undefine cam.class;
-  undefine cam.handle;
   clear_run();
 end;
 end;
@@ -544,21 +522,16 @@ begin
   clear_run();
 end;
 
--- Issue the next event ID
+-- Issue the next event ID, once no tombstone holds it
 
 ruleset c: class_t do
 rule "issue event"
   config[c].enabled
   & (burst < BURST_LIMIT | drained())
   & (mode = DATA_DRIVEN | fifo_count < FIFO_DEPTH)
+  & (!source_valid | !hit_tomb((newest + 1) % ID_COUNT))
   & (!source_valid
-     | ((forall d: class_t do
-           (!watermark[d].valid | live(watermark[d].id))
-           & (!newest_open[d].valid | live(newest_open[d].id))
-           & (!newest_accepted[d].valid | live(newest_accepted[d].id))
-         end)
-        & (!newest_processed.valid | live(newest_processed.id))
-        & (forall h: handle_t do handle[h].state = HANDLE_FREE | live(handle[h].id) end)
+     | ((forall h: handle_t do handle[h].state = HANDLE_FREE | live(handle[h].id) end)
         & (forall p: port_t do port[p].state = PORT_IDLE | live(port[p].id) end)
         & (forall i: fifo_index_t do i >= fifo_count | live(fifo[i].id) end)))
 ==>
@@ -585,7 +558,13 @@ begin
   ghost[n].closed := false;
   ghost[n].dropped := false;
 
-  -- Forget an order check older than the live span
+  -- Clear the registers and order checks that leave the live span
+  for d: class_t do
+    forget(watermark[d], n);
+    forget(newest_open[d], n);
+    forget(newest_accepted[d], n);
+  end;
+  forget(newest_processed, n);
   for d: class_t do
     if last_emitted[d].valid & !live(last_emitted[d].id) then
       last_emitted[d].valid := false;
@@ -683,10 +662,9 @@ var id: id_t; c: class_t; h: handle_t; response: response_t;
 begin
   id := port[p].id;
   c := port[p].class;
-  pull_all_forward(id);
 
-  if hit_open(id, c) then
-    h := open_handle(id, c);
+  if hit_open(id) then
+    h := way[open_way(id)].handle;
     assert handle[h].state = HANDLE_OPEN "table entry points at a handle not open";
     assert handle[h].id = id "table entry and handle disagree";
     if handle[h].seen[p] then
@@ -696,14 +674,11 @@ begin
       handle[h].fragment[p] := FRAGMENT_OPEN;
       response := RESPONSE_ACCEPT;
     end;
-  elsif hit_tomb(id, c) then
-    assert ghost[id].closed "tombstone hit by an event never closed";
-    if way.reason = CLOSE_DROPPED then
-      response := RESPONSE_EVENT_DROPPED;
-    else
-      response := RESPONSE_LATE;
-    end;
-  elsif watermark[c].valid & !newer(id, watermark[c].id) then
+  elsif hit_tomb(id) then
+    assert ghost[id].closed "header of a new event dropped by the tombstone of an earlier use of its ID";
+    -- Late and refused fragments end alike, so the tombstone keeps no close reason
+    response := RESPONSE_LATE;
+  elsif covers(watermark[c], id) then
     response := RESPONSE_LATE;
   elsif mode = TRIGGER_DRIVEN then
     if (!newest_processed.valid | newer(id, newest_processed.id)) & !port[p].expired then
@@ -755,18 +730,18 @@ rule "lane accept"
   & (handle[n].state = HANDLE_FREE | free_handle_count() = 0)
   & (admissible(fifo[0].class) | !config[fifo[0].class].lossless
      | (newest_accepted[fifo[0].class].valid
-        & !newer(fifo[0].id, newest_accepted[fifo[0].class].id)))
+        & !newer(fifo[0].id, newest_accepted[fifo[0].class].id))
+     | hit_open(fifo[0].id) | hit_tomb(fifo[0].id))
 ==>
 var id: id_t; c: class_t;
 begin
   id := fifo[0].id;
   c := fifo[0].class;
-  pull_all_forward(id);
-  assert !hit_open(id, c) "accept hits an open event";
-  assert !hit_tomb(id, c) | ghost[id].closed "accept hits a tombstone of an event never closed";
-
   if newest_accepted[c].valid & !newer(id, newest_accepted[c].id) then
     -- Rejected and recorded
+  elsif hit_open(id) | hit_tomb(id) then
+    -- Rejected and recorded, which the accept of a new event must never meet
+    error "accept of a new event rejected by an open or remembered event";
   elsif admissible(c) then
     open_event(id, c, n);
     advance(newest_accepted[c], id);
@@ -784,6 +759,19 @@ begin
   end;
   fifo_count := fifo_count - 1;
   undefine fifo[fifo_count];
+end;
+end;
+
+-- Tombstone expiry, allowed once the newest ID is more than 1 past it and forced before its ID returns
+
+ruleset w: way_index_t do
+rule "expire tombstone"
+  way[w].state = WAY_TOMB & distance(newest, way[w].id) > ID_EXPIRY_SPAN
+==>
+begin
+  way[w].state := WAY_FREE;
+  undefine way[w].id;
+  undefine way[w].class;
 end;
 end;
 
@@ -911,13 +899,17 @@ end;
 invariant "one table entry per open handle"
   forall h: handle_t do
     handle[h].state = HANDLE_OPEN
-    -> ((handle[h].in_way & way.state = WAY_OPEN & way.handle = h & way.id = handle[h].id)
-        | (!handle[h].in_way & cam.valid & cam.handle = h & cam.id = handle[h].id))
+    -> (way[handle[h].way].state = WAY_OPEN
+        & way[handle[h].way].handle = h
+        & way[handle[h].way].id = handle[h].id)
   end;
 
-invariant "way and CAM hold distinct open events"
-  (way.state = WAY_OPEN & cam.valid)
-  -> (way.handle != cam.handle & !(way.id = cam.id & way.class = cam.class));
+invariant "one ID in one way"
+  forall v: way_index_t do
+    forall w: way_index_t do
+      (v < w & way[v].state != WAY_FREE & way[w].state != WAY_FREE) -> way[v].id != way[w].id
+    end
+  end;
 
 invariant "share ledger balances"
   forall c: class_t do ledger_total(c) = SHARE_POOL end;
@@ -940,5 +932,3 @@ invariant "linked handles are in use"
           & handle[queue[c].entry[i]].class = c)
     end
   end;
-
-liveness "block drains" drained();

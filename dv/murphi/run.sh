@@ -8,6 +8,9 @@ build_dir="$root/build/murphi"
 limit_seconds=300
 models="evb_protocol evb_id_lane evb_out_of_order"
 
+# Verifier threads, 0 for every core
+threads=${MODEL_THREADS:-0}
+
 # Check the tools
 for tool in rumur cc timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -20,7 +23,7 @@ mkdir -p "$build_dir"
 status=0
 for model in $models; do
   echo "model: $model: generating the verifier"
-  if ! rumur --deadlock-detection stuck --output "$build_dir/$model.c" "$source_dir/$model.m"; then
+  if ! rumur --threads "$threads" --deadlock-detection stuck --output "$build_dir/$model.c" "$source_dir/$model.m"; then
     echo "model: $model: rumur failed" >&2
     status=1
     continue
