@@ -69,8 +69,8 @@ It checks:
   event or a tombstone;
 * order: the ID-ordered queue ascends in serial arithmetic and the destination
   sees ascending IDs;
-* progress: no state is left without an enabled rule (liveness is not
-  checked, see below).
+* progress: no state is left without an enabled rule, and, in a separate run
+  outside ``make model`` (see below), the block can drain from every state.
 
 .. list-table:: Message model sizes
    :header-rows: 1
@@ -119,8 +119,10 @@ The message model leaves out the following, to finish within five minutes:
   covered here (the ID lane model keeps 1 way and 1 CAM entry);
 * liveness. A liveness run takes longer than the safety run, which is
   already close to the five-minute limit, so ``make model`` checks safety
-  only, and the liveness property (the block can drain from every state) has
-  not been run on this model;
+  only. The property that the block can drain from every state was checked
+  once by hand, with the line ``liveness "block drains" drained();`` added to
+  a copy of the model and two verifier threads. It holds: 8,688,843 states in
+  513 s;
 * a single destination, with no destination policy and no deficit round robin;
 * cells are counted as shares, with one share per fragment;
 * the release counter is modelled as a wake flag set by every later release, and
@@ -345,7 +347,7 @@ limit.
      - 8,688,843
      - 49,264,798
      - 228 s
-     - no error (liveness not run)
+     - no error (liveness in a separate run)
    * - evb_id_lane
      - 2,741,900
      - 6,797,583
