@@ -73,6 +73,7 @@ module evb_frag_store
   handle_t                         walker_desc_handle;
   logic       [NumWalkerFrees-1:0] walker_rd_valid;
   cell_addr_t [NumWalkerFrees-1:0] walker_rd_cell;
+  bank_mask_t                      walker_rd_banks;
   link_read_t [NumWalkerFrees-1:0] walker_rd;
   bank_mask_t                      walker_block;
   logic                            walker_idle;
@@ -127,6 +128,7 @@ module evb_frag_store
       .link_rd_o      (link_rd_o),
       .walk_rd_valid_i(walker_rd_valid),
       .walk_rd_cell_i (walker_rd_cell),
+      .walk_rd_banks_i(walker_rd_banks),
       .walk_rd_o      (walker_rd),
       .buffer_banks_o (buffer_banks),
       .queue_clear_o  (queue_clear),
@@ -169,6 +171,7 @@ module evb_frag_store
       .queue_clear_i    (queue_clear),
       .rd_valid_o       (walker_rd_valid),
       .rd_cell_o        (walker_rd_cell),
+      .rd_banks_o       (walker_rd_banks),
       .rd_i             (walker_rd),
       .walker_block_o   (walker_block),
       .free_valid_o     (free_valid_o),

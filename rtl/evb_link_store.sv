@@ -25,6 +25,7 @@ module evb_link_store
     // Link reads of the walker
     input  logic       [NumWalkerFrees-1:0] walk_rd_valid_i,
     input  cell_addr_t [NumWalkerFrees-1:0] walk_rd_cell_i,
+    input  bank_mask_t                      walk_rd_banks_i,
     output link_read_t [NumWalkerFrees-1:0] walk_rd_o,
 
     // Bank use and blocking
@@ -137,14 +138,9 @@ module evb_link_store
     end
   end
 
-  always_comb begin
-    walker_banks = '0;
-    for (int unsigned s = 0; s < NumWalkerFrees; s++) begin
-      if (walk_rd_valid_i[s]) begin
-        walker_banks[walk_rd_cell_i[s].bank] = 1'b1;
-      end
-    end
-  end
+  // Take the walker's banks as its own mask, which it forms ahead of the
+  // encoded picks, because the drains wait for them
+  assign walker_banks = walk_rd_banks_i;
 
   always_comb begin
     read_row = '0;
@@ -375,6 +371,10 @@ module evb_link_store
   `EVB_ASSERT(WalkerReadsInDistinctBanks,
               &walk_rd_valid_i |-> walk_rd_cell_i[0].bank != walk_rd_cell_i[1].bank)
   `EVB_ASSERT(WalkerLeavesBufferBanks, (buffer_banks & walker_banks) == '0)
+  for (genvar s = 0; s < NumWalkerFrees; s++) begin : gen_walker_checks
+    `EVB_ASSERT(WalkerBankMarked, walk_rd_valid_i[s] |-> walker_banks[walk_rd_cell_i[s].bank])
+  end
+  `EVB_ASSERT(WalkerMarksOnlyItsReads, $countones(walker_banks) == $countones(walk_rd_valid_i))
 
   // Check that blocked banks go unread a cycle later and that a queue block
   // drains

@@ -28,6 +28,7 @@ module evb_walker
     input  bank_mask_t                      queue_clear_i,
     output logic       [NumWalkerFrees-1:0] rd_valid_o,
     output cell_addr_t [NumWalkerFrees-1:0] rd_cell_o,
+    output bank_mask_t                      rd_banks_o,
     input  link_read_t [NumWalkerFrees-1:0] rd_i,
     output bank_mask_t                      walker_block_o,
 
@@ -98,11 +99,17 @@ module evb_walker
   cell_addr_t   [NumChains-1:0] current;
   bank_mask_t                   bank_ok;
   logic         [NumChains-1:0] eligible;
+  bank_mask_t   [NumChains-1:0] chain_bank;
+  logic         [NumChains-1:0] same_bank       [NumChains];
+  logic         [NumChains-1:0] reads_link;
+  logic         [NumChains-1:0] first_hot;
+  logic         [NumChains-1:0] second_eligible;
+  logic         [NumChains-1:0] second_hot;
+  bank_mask_t                   read_banks;
   logic         [ NumSlots-1:0] pick_valid;
   chain_t       [ NumSlots-1:0] pick;
   logic                         first_valid;
   chain_t                       first_pick;
-  bank_t                        first_bank;
   logic                         second_valid;
   chain_t                       second_pick;
   logic         [NumChains-1:0] issued;
@@ -186,33 +193,79 @@ module evb_walker
   // blocked for the walker is clear of buffer reads one cycle later.
   assign bank_ok = ~buffer_banks_i & ~(queue_clear_i & ~walker_clear_q);
 
+  // Decode the bank of each chain ahead of the bank choice
   always_comb begin
     for (int unsigned j = 0; j < NumChains; j++) begin
-      eligible[j] = ready[j] && bank_ok[current[j].bank];
-    end
-  end
-
-  // Pick two chains in different banks
-  always_comb begin
-    first_valid = 1'b0;
-    first_pick  = '0;
-    for (int j = NumChains - 1; j >= 0; j--) begin
-      if (eligible[j]) begin
-        first_valid = 1'b1;
-        first_pick  = chain_t'(j);
+      chain_bank[j] = '0;
+      chain_bank[j][current[j].bank] = 1'b1;
+      reads_link[j] = chain_left_q[j] != frag_cells_t'(1);
+      for (int unsigned i = 0; i < NumChains; i++) begin
+        same_bank[j][i] = current[i].bank == current[j].bank;
       end
     end
   end
 
-  assign first_bank = current[first_pick].bank;
+  always_comb begin
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      eligible[j] = ready[j] && ((chain_bank[j] & bank_ok) != '0);
+    end
+  end
+
+  // Pick two chains in different banks, as one-hot masks
+  always_comb begin
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      first_hot[j] = eligible[j];
+      for (int unsigned i = 0; i < j; i++) begin
+        if (eligible[i]) begin
+          first_hot[j] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
-    second_valid = 1'b0;
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      second_eligible[j] = eligible[j] && ((first_hot & same_bank[j]) == '0);
+    end
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      second_hot[j] = second_eligible[j];
+      for (int unsigned i = 0; i < j; i++) begin
+        if (second_eligible[i]) begin
+          second_hot[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Encode the picks for the chain updates
+  always_comb begin
+    first_valid = eligible != '0;
+    first_pick  = '0;
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      if (first_hot[j]) begin
+        first_pick = chain_t'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    second_valid = second_eligible != '0;
     second_pick  = '0;
-    for (int j = NumChains - 1; j >= 0; j--) begin
-      if (eligible[j] && chain_t'(j) != first_pick && current[j].bank != first_bank) begin
-        second_valid = 1'b1;
-        second_pick  = chain_t'(j);
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      if (second_hot[j]) begin
+        second_pick = chain_t'(j);
+      end
+    end
+  end
+
+  // Mark the banks whose links are read. The link store decides its queue
+  // drains from this mask, so it comes from the one-hot picks and not from
+  // the encoded chain numbers.
+  always_comb begin
+    read_banks = '0;
+    for (int unsigned j = 0; j < NumChains; j++) begin
+      if ((first_hot[j] || second_hot[j]) && reads_link[j]) begin
+        read_banks = read_banks | chain_bank[j];
       end
     end
   end
@@ -236,6 +289,8 @@ module evb_walker
       rd_cell_o[s]  = current[pick[s]];
     end
   end
+
+  assign rd_banks_o = read_banks;
 
   // Advance the chains
   always_comb begin
@@ -398,7 +453,12 @@ module evb_walker
   `EVB_ASSERT(FreesOnlyInJob, free_valid_o != '0 |-> $past(job_active_q))
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_checks
     `EVB_ASSERT(ReadOutsideBufferBanks, rd_valid_o[s] |-> !buffer_banks_i[rd_cell_o[s].bank])
+    `EVB_ASSERT(ReadBankMarked, rd_valid_o[s] |-> rd_banks_o[rd_cell_o[s].bank])
   end
+  `EVB_ASSERT(MarkedBanksRead, $countones(rd_banks_o) == $countones(rd_valid_o))
+  `EVB_ASSERT(FirstPickIsLowest, first_valid |-> eligible[first_pick] && $onehot(first_hot))
+  `EVB_ASSERT(SecondPickInOtherBank, second_valid |-> second_pick != first_pick &&
+                                     current[second_pick].bank != current[first_pick].bank)
   for (genvar j = 0; j < NumChains; j++) begin : gen_chain_checks
     `EVB_ASSERT(ActiveChainHasCells, chain_state_q[j] != ChainEmpty |-> chain_left_q[j] != '0)
     `EVB_ASSERT(ResultMeetsWaitingChain, result_valid[j] |-> chain_state_q[j] == ChainWait)
