@@ -482,6 +482,14 @@ data returns, corrected, six cycles after it. So a chain of an output issues
 its next read eight cycles after the last, and four chains give the half cell
 per cycle that a 32-byte output needs.
 
+Each link bank performs one access per cycle: a buffer read, a walker read,
+or else a write from the head of its queue. The walker leaves the banks that
+the buffer reads, and it hands the link store the banks of its own reads as a
+mask formed from one-hot picks, so the queue drain of a bank follows the
+bank choice by a few gates. Queue lookups use the row registered a cycle
+after the read, so no compare with the queue entries falls in the cycle of
+the read.
+
 Memories
 --------
 
