@@ -535,17 +535,18 @@ Late fragments
 
 Each class has a completion watermark: the newest event ID of that class that
 has been closed (completed or timed out) or refused at open by a lossy class.
-IDs are compared in 32-bit serial arithmetic: ``a`` is newer than ``b`` when ``(a - b) mod 2^32`` lies
-between 1 and 2^31 - 1. A header that matches no open event is late when its
-class's watermark is the same ID or newer than it. An ID exactly 2^31 away
-from the watermark is therefore not late. A late fragment is
-counted and dropped and never reopens an event. A fragment that was accepted
-into an open event but ends after the event closed is late as well. It is
-counted and its stored data is freed.
+IDs are compared in 32-bit serial arithmetic: ``a`` is newer than ``b`` when
+``(a - b) mod 2^32`` lies between 1 and 2^31 - 1. A header that matches no
+open event is late when its class's watermark is the same ID or newer than it.
+An ID exactly 2^31 away from the watermark is therefore not late. A late
+fragment is counted and dropped and never reopens an event. A fragment that
+was accepted into an open event but ends after the event closed is late as
+well. It is counted and its stored data is freed.
 
 The block also keeps the newest ID: the newest event ID that any looked-up
-header or any accept, in either building mode, has carried. It takes the IDs of one cycle one at a time,
-in an order it chooses, and each moves the newest ID forward if it is newer.
+header or any accept, in either building mode, has carried. It takes the IDs
+of one cycle one at a time, in an order it chooses, and each moves the newest
+ID forward if it is newer.
 
 The table remembers recently closed events, and events that a lossy class
 refused at open, each with its ID and class. A header with the ID of a
@@ -571,13 +572,13 @@ Watermarks, the newest accept and newest opened IDs, the newest ID, the
 remembered events and each port's previous ID are cleared by reset and by the
 start-of-run command (``CTRL.RUN_START``). A configuration load leaves them
 unchanged. After reset or a run start a class has no watermark, so no ID of
-that class is late until one of its events closes. A class's watermark,
-newest accepted ID and newest opened ID are also cleared once they are more
-than 2^30 older than the newest ID, so a class that has been idle for a long
-time is not left behind.
-The block checks one class per cycle, so this takes at most 4 cycles, and a
-header or accept judged in those cycles can see the register cleared or not.
-A close or an advance in the cycle of the check wins over the clear.
+that class is late until one of its events closes. A class's watermark, newest
+accepted ID and newest opened ID are also cleared once they are more than 2^30
+older than the newest ID, so a class that has been idle for a long time is not
+left behind. The block checks one class per cycle, so this takes at most 4
+cycles, and a header or accept judged in those cycles can see the register
+cleared or not. A close or an advance in the cycle of the check wins over the
+clear.
 
 Admission
 ~~~~~~~~~
