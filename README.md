@@ -57,9 +57,9 @@ design is described in `doc/design.rst`, the review of the plan in
 the proofs in `doc/formal.rst`.
 
 
-## Release status
+## Release 1.0
 
-This revision is the candidate for release 1.0. It contains:
+This is release 1.0 of Brandenburg-EVB. It contains:
 
 - The RTL of every unit listed above at the full, reduced and formal sizes,
   with the register header `sw/evb_regs.h`.
@@ -70,10 +70,10 @@ This revision is the candidate for release 1.0. It contains:
 - The constraints and layout settings of the reduced build in `syn/`, and the
   tool hooks in `tools/`.
 
-It has every feature of the requirements. It is not yet marked 1.0, because
-one known case can still lose an event: a tombstone that outlives 2^32 event
-IDs (see the known issues). The targets it misses and the checks that did
-not complete are in the known issues as well.
+It has every feature of the requirements, and no known case in which the
+block loses, duplicates or corrupts data of a correctly received fragment.
+The targets it misses and the checks that did not complete are listed in the
+known issues.
 
 ## Use
 
@@ -100,10 +100,10 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision 8dccc2b it passed in
-1,364 s on an 8-core machine, with 384 passed and 0 failed. The lane of
-`lint`, `test` and `mutants` took 1,359 s, the coverage lane 1,306 s and the
-lane of `elab` and `formal` 181 s.
+all targets together. From a fresh clone of revision a0b287f it passed in
+1,554 s on an 8-core machine that was running a layout at the same time, with
+452 passed and 0 failed. The lane of `lint`, `test` and `mutants` took
+1,549 s, the coverage lane 1,524 s and the lane of `elab` and `formal` 204 s.
 
 ### Simulators and builds
 
@@ -127,16 +127,16 @@ each job, and the chain from the block properties to the unit proofs.
 ## Measured results
 
 Each figure below was printed by the make target named beside it. Every
-figure was measured on the RTL of revision 7b2a7c6, which is the RTL of this
-release (later commits change the testbench and documents only). Figures
+figure was measured on the RTL of revision a0b287f, which is the RTL of this
+release (later commits change documents only). Figures
 from the top-level testbench come from `make test`, whose tests print
 `FIGURE` lines. The synthesis and layout figures are estimates of the tools
 named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Unit tests and top-level tests at the full build | all pass | 185 passed, 0 failed, and the 2 listed failed as listed | `make test` |
-| Top-level tests at the reduced build under Verilator, from a random start | all pass | 48 passed, 0 failed | `make coverage` |
+| Unit tests and top-level tests at the full build | all pass | 219 passed, 0 failed, and the 2 listed failed as listed | `make test` |
+| Top-level tests at the reduced build under Verilator, from a random start | all pass | 55 passed, 0 failed | `make coverage` |
 | Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 97.1% | `tb/throughput` |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
 | Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
@@ -147,23 +147,24 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Header rate of the ID lane, short fragments, accepts at one per 16 cycles | 1 per cycle | 1.000 per cycle | `tb/header_rate` |
 | One output, 16 events of 16 fragments of 16 KiB, output always ready, first beat to last | 32 B per beat cycle less framing (31.930) | 31.927 B per beat cycle, 12 idle cycles after the first header | `tb/egress_rate` |
 | Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 123.6 B per cycle (30.7 to 31.0 per output) | `tb/egress_rate` |
-| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.8% of lines (4,036 of 4,045), 99.4% of branches (1,046 of 1,052), 187 tests | `make coverage` |
-| Cover points | all hit | 31 of 31 in the RTL, 10 of 10 of the test plan, 16 of 16 in the checkers | `make coverage` |
+| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.8% of lines (4,102 of 4,111), 99.3% of branches (1,059 of 1,066), 221 tests | `make coverage` |
+| Cover points | all hit | 32 of 32 in the RTL, 11 of 11 of the test plan, 16 of 16 in the checkers | `make coverage` |
 | Mutants | every one killed, proved equal or waived (at most two) | 25 killed, 3 proved equal by eqy at the full build of their units (rows 27, 28 and 30), 2 waived (rows 1 and 20), none surviving | `make mutants` |
 | Proofs run in CI | all pass | 12 of 12 | `make formal` |
-| Protocol models | no error within five minutes each | no error: message model 1,631,324 states in 69 s, ID lane 870,810 states in 14 s, out-of-order opens 5,335,519 states in 44 s | `make model` |
-| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -217 ps, from the scheduler's out-of-order set through the output pick to the set's count; 909,008 cells (173,115 registers), area 1,101,003 | `make synth` |
-| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -636 ps, from the ID lane's record write through an unbuffered inverter driving 27 pins to the destination policy's ID digit sum | `make synth` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +6 ps; 476,845 cells (113,666 registers), area 97,046 | `make pnr-synth` |
+| Protocol models | no error within five minutes each | no error: message model 8,688,843 states in 228 s, ID lane 2,741,900 states in 154 s, out-of-order opens 5,335,519 states in 163 s, two verifier threads each; the message model's liveness, run by hand outside the limit, holds in 513 s | `make model` |
+| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -3 ps, from a scheduler queue's occupancy to a class deficit of its output pick; 915,272 cells (174,330 registers), area 1,102,325 | `make synth` |
+| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -295 ps, from the destination policy's registered open to the queue links of the scheduler | `make synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +59 ps; 476,201 cells (113,984 registers), area 97,061 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
-| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +71.1 ps and +645.1 ps | `make pnr` (`pnr-check`) |
-| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +50.2 ps and +15.9 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +132.4 ps and +639.5 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +42.1 ps and +17.2 ps | `make pnr` (`pnr-check`) |
 | Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal | `make equiv-rtl` |
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
 | Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 218 cycles after reset) | `make gatesim` |
 
-`make pnr` took 29 minutes on 3 cores, of which the layout flow took about
-20 minutes (placement 5, clock tree 3, global routing 2, detailed routing 4).
+`make pnr` took 39 minutes on 4 cores while CI ran on the same machine, of
+which the layout flow took 26 minutes (placement 8, clock tree 6, global
+routing 3, detailed routing 3, the GDS merge 2).
 
 ## Known issues
 
@@ -176,7 +177,7 @@ tests are named, so they run in every `make test` but do not fail it.
 |---|---|
 | `tb/throughput` | Input `tready` duty 97.1% against 98%. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
 | `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, the outputs are idle inside events while two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Two attempts at the one-output start-up and one at the four-output case did not reach the figure. |
-| Full-build timing | `make synth` misses 600 MHz by 217 ps by the layout estimate. The path starts at the valid bits of the scheduler's out-of-order set, finds each queue's oldest entry, offers it to the destination's pick, and comes back as the pop that updates the set and its count in the same cycle. Taking that pop a cycle later needs a second-oldest entry per queue and was not done. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -636 ps, where one inverter of the ID lane's record write drives 27 pins of the destination policy. The earlier worst paths (the handle pool's release pick, an output's cell walk to the class ledgers, the ID lane's row write to the watermarks) were fixed. Two attempts in earlier revisions and one in this one did not reach the clock. The reduced build meets the clock after routing. |
+| Full-build timing | `make synth` misses 600 MHz by 3 ps by the layout estimate, on the path from a scheduler queue's occupancy to the class deficit of its output pick. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -295 ps, from the destination policy's registered open into the scheduler's queue links. The worst paths of the earlier revisions were fixed in turn: the scheduler's out-of-order set now keeps each queue's oldest entry in a register (-217 ps before), the destination policy sums the ID digits from its own registered open (-636 ps per endpoint before), and the fragment store's walker gives the link store its read banks as a mask (-49 ps before). The reduced build meets the clock after routing. |
 | Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
