@@ -81,6 +81,7 @@ package evb_pkg;
   localparam int unsigned WakeCountW = 16;
   localparam int unsigned EventBytesW = 20;
   localparam int unsigned StatW = 32;
+  localparam int unsigned IdWindowW = 31;
   localparam int unsigned TrigW = 64;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
@@ -115,6 +116,7 @@ package evb_pkg;
   typedef logic [WakeCountW-1:0] wake_count_t;
   typedef logic [EventBytesW-1:0] event_bytes_t;
   typedef logic [StatW-1:0] stat_t;
+  typedef logic [IdWindowW-1:0] id_window_t;
 
   // Cell address; the bank sits in the low bits
   typedef struct packed {
@@ -196,7 +198,8 @@ package evb_pkg;
     DropOrphan    = 3'd2,
     DropDuplicate = 3'd3,
     DropRefused   = 3'd4,
-    DropDisabled  = 3'd5
+    DropDisabled  = 3'd5,
+    DropOutOfWindow = 3'd6
   } drop_reason_e;
 
   typedef enum logic [1:0] {
@@ -212,7 +215,8 @@ package evb_pkg;
     ErrTimeoutForwarded = 4'd2,
     ErrTruncated        = 4'd3,
     ErrOrphan           = 4'd4,
-    ErrAcceptRejected   = 4'd5
+    ErrAcceptRejected   = 4'd5,
+    ErrOutOfWindow      = 4'd6
   } error_type_e;
 
   // BUSY causes
@@ -385,6 +389,7 @@ package evb_pkg;
     logic                        refused;
     logic                        out_of_order_open;
     logic                        out_of_order_full;
+    logic                        out_of_window;
     class_t                      header_cls;
     logic                        accept_received;
     logic                        accept_rejected;
@@ -439,6 +444,7 @@ package evb_pkg;
     handle_count_t               handles_xoff;
     handle_count_t               handles_xon;
     cam_count_t                  cam_xoff;
+    id_window_t                  id_window;
     class_cfg_t [NumClasses-1:0] cls;
     // Derived at load
     logic [2:0]                  num_dests;
@@ -470,6 +476,7 @@ package evb_pkg;
   localparam logic [ApbAddrW-1:0] RegHandlesXoff = 12'h124;
   localparam logic [ApbAddrW-1:0] RegHandlesXon = 12'h128;
   localparam logic [ApbAddrW-1:0] RegCamXoff = 12'h12C;
+  localparam logic [ApbAddrW-1:0] RegIdWindow = 12'h130;
   localparam logic [ApbAddrW-1:0] RegClassBase = 12'h200;
   localparam int unsigned ClassStride = 'h20;
   localparam logic [ApbAddrW-1:0] ClassCtrl = 12'h000;
@@ -521,6 +528,8 @@ package evb_pkg;
   localparam int unsigned HandlesXonReset = NumHandles / 4;
   localparam int unsigned CamXoffReset = NumCamEntries - 1;
   localparam int unsigned QuantumReset = 16384;
+  localparam int unsigned IdWindowReset = 1 << 16;
+  localparam int unsigned IdWindowMax = 1 << 30;
 
   // Serial-number compare on event IDs: a is newer than b
   function automatic logic id_newer(event_id_t a, event_id_t b);
