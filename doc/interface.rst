@@ -485,7 +485,8 @@ Data-driven mode
 ~~~~~~~~~~~~~~~~
 
 With ``MODE.DATA_DRIVEN`` set, the first header of an event opens it and
-starts its timer. Trigger accepts are taken, counted, and otherwise ignored.
+starts its timer. Trigger accepts are taken and counted, and they move the
+newest ID (see `Late fragments`_), but they open nothing.
 A header of no open event that is not late opens a new event. Lateness is
 judged by the watermark and the recently closed events alone (see
 `Late fragments`_), so an event of an ID-ordered class can open after a newer
@@ -543,10 +544,13 @@ fragment is counted and dropped and never reopens an event. A fragment that
 was accepted into an open event but ends after the event closed is late as
 well. It is counted and its stored data is freed.
 
-The block also keeps the newest ID: the newest event ID that any looked-up
-header or any accept, in either building mode, has carried. It takes the IDs
-of one cycle one at a time, in an order it chooses, and each moves the newest
-ID forward if it is newer.
+The block also keeps the newest ID: the newest event ID that any accept, in
+either building mode, or any header judged in data-driven mode has carried. A
+header in trigger-driven mode never moves it. Neither does a header dropped
+because its port is disabled or not expected by its class, nor one that is
+out of window or waits for agreement (see `Header ID window`_). The block
+takes the IDs of one cycle one at a time, in an order it chooses, and each
+moves the newest ID forward if it is newer.
 
 The table remembers recently closed events, and events that a lossy class
 refused at open, each with its ID and class. A header with the ID of a
@@ -579,6 +583,63 @@ left behind. The block checks one class per cycle, so this takes at most 4
 cycles, and a header or accept judged in those cycles can see the register
 cleared or not. A close or an advance in the cycle of the check wins over the
 clear.
+
+Header ID window
+~~~~~~~~~~~~~~~~
+
+A header whose event ID was corrupted on its link can pass the header check
+and lie far ahead of the run. In data-driven mode the block therefore limits
+how far one header can move the newest ID. Trigger-driven mode needs no such
+limit, because there only accepts move the newest ID.
+
+A data-driven header that misses the open and remembered events, and whose
+ID is newer than the newest ID by more than ``ID_WINDOW``, is out of window,
+unless it confirms the jump candidate as described below. An out-of-window
+header is dropped and counted in ``FRAGS_DROPPED`` and
+``OUT_OF_WINDOW_FRAGS``, and makes an out-of-window record in the error
+queue. It moves nothing else: no watermark, no newest ID, no remembered event
+and no previous ID of its port. Its ID and port become the jump candidate,
+in place of any earlier candidate. A port whose header is out of window
+consumes the rest of the fragment as for any other drop.
+
+A later header confirms the candidate when it would be out of window and
+either has the candidate's ID and comes from another port, or is newer than
+the candidate by 1 to ``ID_WINDOW``, from any port. The confirming header is
+judged as usual (it is late, opens an event or is refused for space) and
+moves the newest ID to its own ID, and the candidate is cleared. So a real
+jump of the IDs costs one out-of-window fragment, and a corrupted ID never
+confirms itself. A candidate that the newest ID has passed cannot confirm
+anything.
+
+After reset or a run start, and until the first accept or judged header sets
+it, the block has no newest ID. In data-driven mode a header that misses the
+open and remembered events then waits for agreement. The block keeps one
+waiting header, its ID and port. A header from another port whose ID lies
+within ``ID_WINDOW`` of the waiting header's ID, newer, older or equal, is
+judged as usual and sets the newest ID to its own ID. Any other header is
+answered retry, its port holds it, and it becomes the waiting header in place
+of the earlier one. A port holding such a header sends it again when another
+header has become the waiting header or the newest ID has been set. Once it
+has held the header for ``ORPHAN_WAIT`` cycles, it sends the header again and
+that header is judged as usual and sets the newest ID if none is set yet. So
+a run with one enabled port starts ``ORPHAN_WAIT`` cycles after its first
+header, and a run on several ports starts as soon as two ports send headers
+within the window of each other. An accept sets the newest ID at once.
+
+``ID_WINDOW`` is 1 to 2^30. Any other value makes the configuration invalid
+(``STATUS.CFG_INVALID``). The jump candidate and the waiting header are
+cleared by reset and by the start-of-run command, and a configuration load
+leaves them unchanged.
+
+The order in which the block judges headers and accepts decides which of
+them moves the newest ID first. Headers of different ports are looked up one
+per cycle in an order the block chooses, so of two headers that both lie
+beyond the window and are sent within 12 cycles of each other, either can be
+the one that is out of window. An accept moves the newest ID before a header
+is judged if the accept was transferred 12 or more cycles before the header's
+word 2, and after it if the accept was transferred after the header was
+answered. In between, the order is free and a test must accept both
+outcomes.
 
 Admission
 ~~~~~~~~~
@@ -630,7 +691,9 @@ missing ports.
 
 An event that opens by a trigger accept opens within 12 cycles of the accept's
 transfer unless the accept waits for admission. An event that opens by a
-header opens within 12 cycles of the transfer of the header's word 2.
+header opens within 12 cycles of the transfer of the header's word 2, unless
+the header is answered retry (for space, for an out-of-order place or to wait
+for agreement).
 
 Output order and destinations
 -----------------------------
@@ -880,6 +943,10 @@ Shadowed registers
      - ``CAM_XOFF``
      - 7 (overflow entries - 1)
      - Bits 3:0, entries.
+   * - 0x130
+     - ``ID_WINDOW``
+     - 65,536
+     - Bits 30:0, event IDs, 1 to 2^30 (see `Header ID window`_).
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
 
@@ -941,7 +1008,8 @@ Statistics are 32-bit read-only counters that wrap. Reset and
    * - +0x04
      - ``FRAGS_DROPPED``
      - Fragments of port ``p`` dropped: late at lookup, orphan, duplicate,
-       refused, port not expected by the event's class, or port disabled.
+       refused, out of window, port not expected by the event's class, or
+       port disabled.
    * - +0x08
      - ``FRAGS_FLAGGED``
      - Accepted fragments with ``crc_error``, ``length_error``,
@@ -1005,6 +1073,9 @@ Statistics are 32-bit read-only counters that wrap. Reset and
      - ``OUT_OF_ORDER_FULL``
      - Headers refused because no out-of-order place was free for their
        class, each retry answer included.
+   * - 0x5A8
+     - ``OUT_OF_WINDOW_FRAGS``
+     - Headers dropped as out of window (see `Header ID window`_).
    * - 0x600 + 4 x k
      - ``BUSY_TIME``
      - Cycles with BUSY cause ``k`` asserted, ``k`` from 0 to 5. These
@@ -1028,13 +1099,15 @@ was truncated by its declared length.
    * - 0
      - 3:0
      - Type: 1 timed out and discarded, 2 timed out and forwarded partial,
-       3 truncated, 4 orphan fragment, 5 trigger accept rejected.
+       3 truncated, 4 orphan fragment, 5 trigger accept rejected, 6 header
+       out of window.
    * - 0
      - 5:4
-     - Class.
+     - Class. For an orphan or out-of-window record, the class field of the
+       header.
    * - 0
      - 11:8
-     - Port, for an orphan record.
+     - Port, for an orphan or out-of-window record.
    * - 0
      - 31:16
      - Missing ports (expected and not received), for a timeout record.
@@ -1074,6 +1147,9 @@ Errors
      - Dropped, ``LATE_FRAGS`` (and ``FRAGS_DROPPED`` when late at lookup).
    * - Orphan
      - Dropped, ``ORPHAN_FRAGS``, ``FRAGS_DROPPED``, orphan record.
+   * - Header out of window
+     - Dropped, ``OUT_OF_WINDOW_FRAGS``, ``FRAGS_DROPPED``, out-of-window
+       record, and it becomes the jump candidate.
    * - Lossy event refused at open
      - Whole event dropped, ``EVENTS_REFUSED``, each fragment in
        ``FRAGS_DROPPED``.
@@ -1127,6 +1203,13 @@ Requests that meet
        accept both.
    * - One port sending the same event twice
      - The second fragment is a duplicate, dropped and counted.
+   * - Two headers beyond the window from two ports, within 12 cycles
+     - The order is free. The one judged first is out of window and becomes
+       the candidate. The other confirms it if it has the same ID or lies
+       newer by at most ``ID_WINDOW``, and is otherwise out of window too.
+   * - Accept and a header beyond the window, within 12 cycles
+     - The order is free (see `Header ID window`_). The header is out of
+       window, or is judged against the newest ID the accept has set.
    * - Shadowed write and traffic in the same cycle
      - See `Registers`_. The transfer uses the old configuration.
    * - Statistics clear and increment in the same cycle
