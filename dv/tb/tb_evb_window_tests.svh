@@ -1,0 +1,1 @@
+// Header ID window tests
