@@ -1,17 +1,24 @@
 #!/usr/bin/env bash
 # Mutant draw
 #
-# dv/mutants/draw.sh [COUNT [CLASS]]
+# dv/mutants/draw.sh [--since REV] [COUNT [CLASS]]
 #
 # Draws COUNT new RTL lines with shuf from the unit files of
 # dv/mutants/units.txt as committed at HEAD, half of them control logic, picks
 # one fault for each line from the fixed operator list and appends the rows to
 # dv/mutants/mutants.tsv. Lines already in the table are never drawn again.
 # With CLASS (control or data) all COUNT lines are of that class, which keeps
-# the halves when rows whose lines are gone are replaced.
+# the halves when rows whose lines are gone are replaced. With --since, only
+# lines added or changed between REV and HEAD are drawn, so a new feature gets
+# rows on its own lines.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
+since=
+if [[ ${1:-} == --since ]]; then
+    since=$2
+    shift 2
+fi
 count=${1:-30}
 only_class=${2:-}
 table=dv/mutants/mutants.tsv
@@ -220,6 +227,21 @@ while read -r file folder; do
             print file "\t" FNR "\t" (control ? "control" : "data") "\t" text
         }' "$work/source" "$work/source"
 done < "$units" > "$work/candidates"
+
+# Keep only the lines changed since REV, from the hunks of the diff
+if [[ -n $since ]]; then
+    git diff -U0 "$since" HEAD -- rtl/ |
+        gawk '/^\+\+\+ b\// { file = substr($0, 7); next }
+              /^@@/ {
+                  match($0, /\+([0-9]+)(,([0-9]+))?/, hunk)
+                  lines = (hunk[3] == "") ? 1 : hunk[3]
+                  for (k = 0; k < lines; k++) print file "\t" hunk[1] + k
+              }' > "$work/changed"
+    awk -F'\t' 'NR == FNR { changed[$1 "\t" $2] = 1; next }
+                (($1 "\t" $2) in changed)' "$work/changed" "$work/candidates" > "$work/kept"
+    mv "$work/kept" "$work/candidates"
+    echo "draw: $(wc -l < "$work/candidates") candidate lines changed since $since"
+fi
 
 # Leave out lines drawn before, matched by file and text
 awk -F'\t' 'NR == FNR { if ($1 ~ /^[0-9]+$/) drawn[$2 "\t" $7] = 1; next }
