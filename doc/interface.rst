@@ -485,8 +485,7 @@ Data-driven mode
 ~~~~~~~~~~~~~~~~
 
 With ``MODE.DATA_DRIVEN`` set, the first header of an event opens it and
-starts its timer. Trigger accepts are taken and counted, and they move the
-newest ID (see `Late fragments`_), but they open nothing.
+starts its timer. Trigger accepts are taken, counted, and otherwise ignored.
 A header of no open event that is not late opens a new event. Lateness is
 judged by the watermark and the recently closed events alone (see
 `Late fragments`_), so an event of an ID-ordered class can open after a newer
@@ -544,13 +543,13 @@ fragment is counted and dropped and never reopens an event. A fragment that
 was accepted into an open event but ends after the event closed is late as
 well. It is counted and its stored data is freed.
 
-The block also keeps the newest ID: the newest event ID that any accept, in
-either building mode, or any header judged in data-driven mode has carried. A
-header in trigger-driven mode never moves it. Neither does a header dropped
-because its port is disabled or not expected by its class, nor one that is
-out of window or waits for agreement (see `Header ID window`_). The block
-takes the IDs of one cycle one at a time, in an order it chooses, and each
-moves the newest ID forward if it is newer.
+The block also keeps the newest ID: the newest event ID that an accept in
+trigger-driven mode, or a header judged in data-driven mode, has carried. An
+accept in data-driven mode and a header in trigger-driven mode never move it.
+Neither does a header dropped because its port is disabled or not expected
+by its class, nor one that is out of window or waits for agreement (see
+`Header ID window`_). Each accept or header moves the newest ID forward if its
+ID is newer.
 
 The table remembers recently closed events, and events that a lossy class
 refused at open, each with its ID and class. A header with the ID of a
@@ -589,57 +588,77 @@ Header ID window
 
 A header whose event ID was corrupted on its link can pass the header check
 and lie far ahead of the run. In data-driven mode the block therefore limits
-how far one header can move the newest ID. Trigger-driven mode needs no such
-limit, because there only accepts move the newest ID.
+how far one header can move the newest ID. In trigger-driven mode only
+accepts move the newest ID, so no window applies there.
 
-A data-driven header that misses the open and remembered events, and whose
-ID is newer than the newest ID by more than ``ID_WINDOW``, is out of window,
-unless it confirms the jump candidate as described below. An out-of-window
-header is dropped and counted in ``FRAGS_DROPPED`` and
+A data-driven header that misses the open and remembered events is judged
+against the newest ID in this order:
+
+1. It is out of window if its ID is newer than the newest ID by more than
+   2^30, or by more than ``ID_WINDOW`` when it does not confirm the jump
+   candidate (see below).
+2. Otherwise it is judged as usual (it is late, opens an event or is refused
+   for space) and moves the newest ID to its ID if that is newer.
+
+An out-of-window header is dropped and counted in ``FRAGS_DROPPED`` and
 ``OUT_OF_WINDOW_FRAGS``, and makes an out-of-window record in the error
 queue. It moves nothing else: no watermark, no newest ID, no remembered event
-and no previous ID of its port. Its ID and port become the jump candidate,
-in place of any earlier candidate. A port whose header is out of window
-consumes the rest of the fragment as for any other drop.
+and no previous ID of its port. Its port consumes the rest of the fragment as
+for any other drop. The block treats it as a link error, so an out-of-window
+fragment of a lossless class is lost and its event closes without it.
 
-A later header confirms the candidate when it would be out of window and
-either has the candidate's ID and comes from another port, or is newer than
-the candidate by 1 to ``ID_WINDOW``, from any port. The confirming header is
-judged as usual (it is late, opens an event or is refused for space) and
-moves the newest ID to its own ID, and the candidate is cleared. So a real
-jump of the IDs costs one out-of-window fragment, and a corrupted ID never
-confirms itself. A candidate that the newest ID has passed cannot confirm
-anything.
+The block keeps one jump candidate, an event ID with the port that sent it.
+An out-of-window header becomes the candidate in place of any earlier one. A
+header confirms the candidate in either of two ways:
 
-After reset or a run start, and until the first accept or judged header sets
-it, the block has no newest ID. In data-driven mode a header that misses the
-open and remembered events then waits for agreement. The block keeps one
-waiting header, its ID and port. A header from another port whose ID lies
-within ``ID_WINDOW`` of the waiting header's ID, newer, older or equal, is
-judged as usual and sets the newest ID to its own ID. Any other header is
-answered retry, its port holds it, and it becomes the waiting header in place
-of the earlier one. A port holding such a header sends it again when another
-header has become the waiting header or the newest ID has been set. Once it
-has held the header for ``ORPHAN_WAIT`` cycles, it sends the header again and
-that header is judged as usual and sets the newest ID if none is set yet. So
-a run with one enabled port starts ``ORPHAN_WAIT`` cycles after its first
-header, and a run on several ports starts as soon as two ports send headers
-within the window of each other. An accept sets the newest ID at once.
+* it comes from another port, and its ID differs from the candidate's by at
+  most ``ID_WINDOW``, newer, older or equal;
+* it comes from the candidate's port, its class field names a class that
+  expects exactly one enabled port, and its ID is newer than the candidate's
+  by 1 to ``ID_WINDOW``.
 
-``ID_WINDOW`` is 1 to 2^30. Any other value makes the configuration invalid
-(``STATUS.CFG_INVALID``). The jump candidate and the waiting header are
-cleared by reset and by the start-of-run command, and a configuration load
-leaves them unchanged.
+A confirmed candidate is cleared. So a real jump of the IDs on several ports
+costs one out-of-window fragment, and a corrupted ID never confirms itself.
+The candidate is also forgotten once the newest ID has reached or passed it,
+and it is cleared by reset and by the start-of-run command. A configuration
+load leaves it unchanged.
 
-The order in which the block judges headers and accepts decides which of
-them moves the newest ID first. Headers of different ports are looked up one
-per cycle in an order the block chooses, so of two headers that both lie
-beyond the window and are sent within 12 cycles of each other, either can be
-the one that is out of window. An accept moves the newest ID before a header
-is judged if the accept was transferred 12 or more cycles before the header's
-word 2, and after it if the accept was transferred after the header was
-answered. In between, the order is free and a test must accept both
-outcomes.
+After reset or a run start the block has no newest ID until the first
+judged header of data-driven mode, or the first accept of trigger-driven
+mode, sets it. Until then, in data-driven mode, a header that misses the open
+and remembered events waits for agreement. If it confirms the candidate, it
+is judged as usual and sets the newest ID. Otherwise it is answered retry, its
+port holds it, and it becomes the candidate. A port holding such a header
+sends it again when another header has become the candidate or the newest ID
+has been set, and once it has held the header for ``ORPHAN_WAIT`` cycles,
+counted from the first retry answer to it. A header sent again after that
+wait is judged as usual and sets the newest ID if none is set yet. So a run
+on several ports starts as soon as two ports send headers within the window
+of each other, and a class with one expected port starts ``ORPHAN_WAIT``
+cycles after its first header. A header waiting for agreement is not
+counted. Because a port holding a header is inside a fragment, the block is
+not drained while a header waits, and a run start cannot meet it.
+
+``ID_WINDOW`` is 1 to 2^29. Any other value makes the configuration invalid
+(``STATUS.CFG_INVALID``). A corrupted ID within the window is judged as a
+real one, so the window should be as small as the run allows. It must be at
+least the largest step between the IDs of two headers that the block can
+judge one after the other: the largest gap in the ID sequence plus the
+number of events by which the ports can drift apart. A smaller window drops
+real fragments as out of window.
+
+Every header that waits for agreement or is out of window is answered within
+12 cycles of its word 2, as an open is. Headers of different ports are judged
+one at a time in an order the block chooses, so of two headers that are both
+beyond the window and whose words 2 are transferred within 12 cycles of each
+other, either can be the out-of-window one, and a test must accept both.
+
+The window does not help in three cases. A header corrupted within the
+window opens an event that times out, and its ID moves the newest ID. At a run
+start, a header that nothing agrees with within ``ORPHAN_WAIT`` sets the
+newest ID unchecked. And a link whose event counter is off by a constant
+confirms its own jump if its class expects that port alone. A fragment source
+must not send fragments of an earlier run after a run start.
 
 Admission
 ~~~~~~~~~
@@ -946,7 +965,7 @@ Shadowed registers
    * - 0x130
      - ``ID_WINDOW``
      - 65,536
-     - Bits 30:0, event IDs, 1 to 2^30 (see `Header ID window`_).
+     - Bits 30:0, event IDs, 1 to 2^29 (see `Header ID window`_).
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
 
@@ -1205,11 +1224,12 @@ Requests that meet
      - The second fragment is a duplicate, dropped and counted.
    * - Two headers beyond the window from two ports, within 12 cycles
      - The order is free. The one judged first is out of window and becomes
-       the candidate. The other confirms it if it has the same ID or lies
-       newer by at most ``ID_WINDOW``, and is otherwise out of window too.
-   * - Accept and a header beyond the window, within 12 cycles
-     - The order is free (see `Header ID window`_). The header is out of
-       window, or is judged against the newest ID the accept has set.
+       the candidate. The other confirms it if their IDs differ by at most
+       ``ID_WINDOW``, and is otherwise out of window too.
+   * - Two headers waiting for agreement from two ports
+     - The one judged first becomes the candidate. The other is judged and
+       sets the newest ID if their IDs differ by at most ``ID_WINDOW``, and
+       otherwise replaces the candidate.
    * - Shadowed write and traffic in the same cycle
      - See `Registers`_. The transfer uses the old configuration.
    * - Statistics clear and increment in the same cycle

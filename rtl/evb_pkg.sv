@@ -529,7 +529,7 @@ package evb_pkg;
   localparam int unsigned CamXoffReset = NumCamEntries - 1;
   localparam int unsigned QuantumReset = 16384;
   localparam int unsigned IdWindowReset = 1 << 16;
-  localparam int unsigned IdWindowMax = 1 << 30;
+  localparam int unsigned IdWindowMax = 1 << 29;
 
   // Serial-number compare on event IDs: a is newer than b
   function automatic logic id_newer(event_id_t a, event_id_t b);
