@@ -66,7 +66,7 @@ module evb_csr
 
   localparam int unsigned PortStats = 4;
   localparam int unsigned ClassStats = 8;
-  localparam int unsigned GlobalStats = 10;
+  localparam int unsigned GlobalStats = 11;
   localparam int unsigned BusyTimeWords = 8;
   localparam int unsigned LiveWords = 16;
   localparam int unsigned GlobalWords = 16;
@@ -189,7 +189,7 @@ module evb_csr
     live_hit = aligned && (region == RegionLive) && (paddr_i[7:6] == 2'b00) &&
         (paddr_i[5:2] != RegErrPop[5:2] + 4'd1);
     global_hit = aligned && (region == RegionGlobalCfg) && (paddr_i[7:6] == 2'b00) &&
-        (paddr_i[5:2] <= RegCamXoff[5:2]);
+        (paddr_i[5:2] <= RegIdWindow[5:2]);
     class_hit = aligned && (region == RegionClassCfg) && !paddr_i[7] &&
         (paddr_i[4:2] <= ClassQuantum[4:2]);
     port_stat_hit = aligned && (region == RegionPortStat);

@@ -74,6 +74,7 @@ module evb_csr_cfg
     shadow.handles_xoff   = handle_count_t'(HandlesXoffReset);
     shadow.handles_xon    = handle_count_t'(HandlesXonReset);
     shadow.cam_xoff       = cam_count_t'(CamXoffReset);
+    shadow.id_window      = id_window_t'(IdWindowReset);
     for (int unsigned c = 0; c < NumClasses; c++) begin
       shadow.cls[c].lossless        = 1'b1;
       shadow.cls[c].id_ordered      = 1'b0;
@@ -199,6 +200,11 @@ module evb_csr_cfg
     return count;
   endfunction
 
+  // Check the ID window against its range
+  function automatic logic window_in_range(id_window_t window);
+    return (window != '0) && (window <= id_window_t'(IdWindowMax));
+  endfunction
+
   // Derive the active copy of a shadow in one step, for the reset value only
   function automatic cfg_t derive(cfg_t shadow);
     cfg_t active;
@@ -220,7 +226,7 @@ module evb_csr_cfg
       active.cls[c].effective_reserved = clamp_cells(effective);
       total = total + effective;
     end
-    active.invalid = total > wide_cells_t'(NumCells);
+    active.invalid = (total > wide_cells_t'(NumCells)) || !window_in_range(shadow.id_window);
     return active;
   endfunction
 
@@ -262,6 +268,7 @@ module evb_csr_cfg
   frag_cells_t [NumClasses-1:0] share_next_q;
   wide_cells_t [NumClasses-1:0] max_event_q;
   logic [NumClasses-1:0] ports_expected_q;
+  logic window_invalid_q;
   wide_cells_t [NumClasses-1:0] class_reserved;
   wide_cells_t total_reserved;
   cfg_t cfg_q;
@@ -295,6 +302,7 @@ module evb_csr_cfg
     global_word_o[RegHandlesXoff[5:2]][RegHandlesW-1:0] = counts_q.handles_xoff;
     global_word_o[RegHandlesXon[5:2]][RegHandlesW-1:0] = counts_q.handles_xon;
     global_word_o[RegCamXoff[5:2]][RegCamW-1:0] = counts_q.cam_xoff;
+    global_word_o[RegIdWindow[5:2]][IdWindowW-1:0] = shadow_q.id_window;
 
     class_word_o = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
@@ -345,6 +353,7 @@ module evb_csr_cfg
           RegHandlesXoff: counts_d.handles_xoff = merged[RegHandlesW-1:0];
           RegHandlesXon: counts_d.handles_xon = merged[RegHandlesW-1:0];
           RegCamXoff: counts_d.cam_xoff = merged[RegCamW-1:0];
+          RegIdWindow: shadow_d.id_window = merged[IdWindowW-1:0];
           default: ;
         endcase
       end else begin
@@ -430,6 +439,15 @@ module evb_csr_cfg
     end
   end
 
+  // Check the window range as the shadow is written, so a load needs no wait
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_invalid_q <= !window_in_range(ShadowReset.id_window);
+    end else begin
+      window_invalid_q <= !window_in_range(shadow_d.id_window);
+    end
+  end
+
   // Size the reservations and check that they fit
   always_comb begin
     total_reserved = '0;
@@ -451,7 +469,7 @@ module evb_csr_cfg
       cfg_q             <= shadow_fit;
       cfg_q.dest_enable <= active_dests(shadow_q.dest_enable);
       cfg_q.num_dests   <= count_dests(active_dests(shadow_q.dest_enable));
-      cfg_q.invalid     <= total_reserved > wide_cells_t'(NumCells);
+      cfg_q.invalid     <= (total_reserved > wide_cells_t'(NumCells)) || window_invalid_q;
       for (int unsigned c = 0; c < NumClasses; c++) begin
         cfg_q.cls[c].expected_enabled   <= shadow_q.cls[c].expected & shadow_q.port_enable;
         cfg_q.cls[c].max_event_cells    <= clamp_cells(max_event_q[c]);
@@ -478,6 +496,7 @@ module evb_csr_cfg
                                  && counts_q == $past(counts_q))
   `EVB_ASSERT(ActiveChangesOnlyLoaded, (cfg_q != $past(cfg_q)) |-> $past(load_i))
   `EVB_ASSERT(EventSizesFollowShadow, max_event_q == max_event_shadow)
+  `EVB_ASSERT(WindowCheckFollowsShadow, window_invalid_q == !window_in_range(shadow_q.id_window))
   `EVB_ASSERT(ActiveDestinationSet, cfg_q.dest_enable != '0 && cfg_q.num_dests != '0)
   `EVB_ASSERT_INIT(CountFieldsCoverBuild,
                    RegCellsW >= CellCountW && RegHandlesW >= HandleCountW && RegCamW >= CamCountW)

@@ -7,7 +7,7 @@ module evb_csr_stats
 #(
     localparam int unsigned PortStats = 4,
     localparam int unsigned ClassStats = 8,
-    localparam int unsigned GlobalStats = 10,
+    localparam int unsigned GlobalStats = 11,
     localparam int unsigned LostW = $clog2(NumErrorSlots + 1)
 ) (
     input logic clk_i,
@@ -62,6 +62,7 @@ module evb_csr_stats
   localparam int unsigned GlobalAccepts = 7;
   localparam int unsigned GlobalOutOfOrderOpens = 8;
   localparam int unsigned GlobalOutOfOrderFull = 9;
+  localparam int unsigned GlobalOutOfWindow = 10;
 
   localparam int unsigned StepW = CellCountW;
 
@@ -197,6 +198,7 @@ module evb_csr_stats
     global_step_d[GlobalAccepts] = step_t'(table_q.accept_received);
     global_step_d[GlobalOutOfOrderOpens] = step_t'(table_q.out_of_order_open);
     global_step_d[GlobalOutOfOrderFull] = step_t'(table_q.out_of_order_full);
+    global_step_d[GlobalOutOfWindow] = step_t'(table_q.out_of_window);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
