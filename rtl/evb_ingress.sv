@@ -90,7 +90,6 @@ module evb_ingress
   logic header_bad;
   logic crc_match;
   logic port_enabled;
-  logic trigger_mode;
   offset_t offset;
   frag_cells_t cell_index;
   logic within_length;
@@ -237,7 +236,6 @@ module evb_ingress
   assign room = (offset != '0) || fill_free;
 
   assign port_enabled = cfg_i.port_enable[PortIndex];
-  assign trigger_mode = (cfg_i.mode == ModeTrigger);
   assign stat_free = !front_stat_valid_q || !close_valid_q;
 
   // Parse words, run the lookup and end fragments
@@ -292,10 +290,12 @@ module evb_ingress
           endcase
         end
       end
+      // A header held for an accept or for agreement is also sent again once the orphan wait
+      // has passed since its first retry, in either building mode
       LookupRetry: begin
-        if (wake_hit_q || (trigger_mode && expired_q)) begin
+        if (wake_hit_q || (front_q.wake_on_accept && expired_q)) begin
           front_d.lookup       = LookupSend;
-          front_d.wait_expired = trigger_mode && expired_q;
+          front_d.wait_expired = front_q.wake_on_accept && expired_q;
         end
       end
       default: ;
