@@ -69,6 +69,7 @@ static void build_table(void)
     add(EVB_REG_HANDLES_XOFF, EVB_HANDLES_XOFF_RESET, EVB_HANDLES_MASK, "HANDLES_XOFF");
     add(EVB_REG_HANDLES_XON, EVB_HANDLES_XON_RESET, EVB_HANDLES_MASK, "HANDLES_XON");
     add(EVB_REG_CAM_XOFF, EVB_CAM_XOFF_RESET, EVB_CAM_ENTRIES_MASK, "CAM_XOFF");
+    add(EVB_REG_ID_WINDOW, EVB_ID_WINDOW_RESET, EVB_ID_WINDOW_MASK, "ID_WINDOW");
     for (c = 0; c < EVB_NUM_CLASSES; c++) {
         add(EVB_REG_CLASS_CTRL(c), EVB_CLASS_CTRL_RESET, class_ctrl_fields, "CLASS_CTRL");
         add(EVB_REG_EXPECTED_PORTS(c), EVB_EXPECTED_PORTS_RESET, EVB_PORT_MASK_ALL,
@@ -110,6 +111,7 @@ static void build_table(void)
     add(EVB_REG_ACCEPTS_RECEIVED, 0, 0, "ACCEPTS_RECEIVED");
     add(EVB_REG_OUT_OF_ORDER_OPENS, 0, 0, "OUT_OF_ORDER_OPENS");
     add(EVB_REG_OUT_OF_ORDER_FULL, 0, 0, "OUT_OF_ORDER_FULL");
+    add(EVB_REG_OUT_OF_WINDOW_FRAGS, 0, 0, "OUT_OF_WINDOW_FRAGS");
     for (w = 0; w < EVB_NUM_BUSY_CAUSES; w++) {
         add(EVB_REG_BUSY_TIME(w), 0, 0, "BUSY_TIME");
     }
@@ -129,6 +131,34 @@ int regs_header_entry(int index, int *addr, int *reset, int *after_ones)
     *reset = (int)entries[index].reset;
     *after_ones = (int)entries[index].after_ones;
     return 1;
+}
+
+/* Hand the header's error record types to the testbench, 1 to 6 in the order
+ * of the specification's record type field; returns 0 past the end */
+int regs_header_error_type(int index)
+{
+    static const uint32_t types[] = {
+        EVB_ERR_TYPE_TIMEOUT_DISCARDED, EVB_ERR_TYPE_TIMEOUT_FORWARDED, EVB_ERR_TYPE_TRUNCATED,
+        EVB_ERR_TYPE_ORPHAN,            EVB_ERR_TYPE_ACCEPT_REJECTED,   EVB_ERR_TYPE_OUT_OF_WINDOW,
+    };
+    if (index < 0 || index >= (int)(sizeof(types) / sizeof(types[0]))) {
+        return 0;
+    }
+    return (int)types[index];
+}
+
+/* Hand the header's ID_WINDOW limits to the testbench: 0 for the smallest
+ * valid value, 1 for the largest, and 2 for the reset value */
+int regs_header_window_limit(int which)
+{
+    switch (which) {
+    case 0:
+        return (int)EVB_ID_WINDOW_MIN;
+    case 1:
+        return (int)EVB_ID_WINDOW_MAX;
+    default:
+        return (int)EVB_ID_WINDOW_RESET;
+    }
 }
 
 /* Check every entry against the reference model after its reset and after

@@ -10,6 +10,8 @@ module tb_evb_regs_header;
     output int after_ones
   );
   import "DPI-C" function int regs_header_model_check();
+  import "DPI-C" function int regs_header_error_type(input int index);
+  import "DPI-C" function int regs_header_window_limit(input int which);
 
   logic clk;
   logic rst_n;
@@ -169,6 +171,32 @@ module tb_evb_regs_header;
       count++;
     end
 
+    // The ID_WINDOW limits of the header keep the reset configuration valid, and one step
+    // beyond either makes it invalid
+    $display("tb_evb_regs_header: checking the ID_WINDOW limits");
+    begin
+      logic [31:0] limits[4];
+      bit invalid[4];
+      limits = '{
+          regs_header_window_limit(0),
+          regs_header_window_limit(0) - 1,
+          regs_header_window_limit(1),
+          regs_header_window_limit(1) + 1
+      };
+      invalid = '{1'b0, 1'b1, 1'b0, 1'b1};
+      foreach (limits[i]) begin
+        apb(1'b1, 12'h130, limits[i], rdata, error);
+        checks++;
+        if (error) fail($sformatf("write of 0x%08h to ID_WINDOW returned pslverr", limits[i]));
+        repeat (2) @(posedge clk);
+        read_expect(12'h008, {29'b0, 1'b0, invalid[i], 1'b1}, $sformatf(
+                    "with ID_WINDOW 0x%08h", limits[i]));
+      end
+      apb(1'b1, 12'h130, regs_header_window_limit(2), rdata, error);
+      read_expect(12'h130, regs_header_window_limit(2), "with the reset value written back");
+      read_expect(12'h008, 32'h1, "with the reset value written back");
+    end
+
     // Write all ones to each register and read it back
     $display("tb_evb_regs_header: writing all ones to %0d registers", count);
     for (int i = 0; i < count; i++) begin
@@ -179,6 +207,30 @@ module tb_evb_regs_header;
       read_expect(12'(addr), after_ones, "after all ones");
     end
     repeat (5) @(posedge clk);
+
+    // Compare the header's record types with the ones the block writes
+    $display("tb_evb_regs_header: checking the error record types");
+    begin
+      error_type_e types[6];
+      int header_type;
+      types = '{
+          ErrTimeoutDiscarded,
+          ErrTimeoutForwarded,
+          ErrTruncated,
+          ErrOrphan,
+          ErrAcceptRejected,
+          ErrOutOfWindow
+      };
+      foreach (types[i]) begin
+        checks++;
+        header_type = regs_header_error_type(i);
+        if (header_type != int'(types[i])) begin
+          fail($sformatf("record type %s is %0d in the header", types[i].name(), header_type));
+        end
+      end
+      checks++;
+      if (regs_header_error_type(6) != 0) fail("the header lists more record types than six");
+    end
 
     $display("tb_evb_regs_header: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 2 * count && count > 100) begin
