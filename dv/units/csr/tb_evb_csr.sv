@@ -13,7 +13,11 @@ module tb_evb_csr;
   localparam int unsigned CamFieldBits = 4;
   localparam int unsigned MapPorts = 16;
   localparam int unsigned QueueDepth = 64;
-  localparam int unsigned GlobalStats = 10;
+  localparam int unsigned GlobalStats = 11;
+  localparam int unsigned WindowAddr = 12'h130;
+  localparam int unsigned WindowReset = 65536;
+  localparam int unsigned WindowMax = 1 << 29;
+  localparam int unsigned OutOfWindowAddr = 12'h5A8;
   localparam int DataCauses[4] = '{1, 2, 3, 6};
   localparam int unsigned NumStats = 4 * NumPorts + 8 * NumClasses + 8;
 
@@ -167,6 +171,7 @@ module tb_evb_csr;
       12'h120: return 32'hFFFF;
       12'h124, 12'h128: return (32'd1 << HandleFieldBits) - 1;
       12'h12C: return (32'd1 << CamFieldBits) - 1;
+      12'h130: return 32'h7FFF_FFFF;
       default: ;
     endcase
     if (addr >= 12'h200 && addr < 12'h280) begin
@@ -201,6 +206,7 @@ module tb_evb_csr;
     shadow_model[12'h124] = NumHandles / 8;
     shadow_model[12'h128] = NumHandles / 4;
     shadow_model[12'h12C] = NumCamEntries - 1;
+    shadow_model[12'h130] = WindowReset;
     for (int c = 0; c < NumClasses; c++) begin
       shadow_model[class_addr(c, 'h00)] = 32'h15;
       shadow_model[class_addr(c, 'h04)] = shadow_mask(12'h100);
@@ -355,6 +361,7 @@ module tb_evb_csr;
     global_model[7] += table_stat.accept_received;
     global_model[8] += table_stat.out_of_order_open;
     global_model[9] += table_stat.out_of_order_full;
+    global_model[10] += table_stat.out_of_window;
   endtask
 
   // Queue records in slot order, losing those that find the queue full
@@ -427,7 +434,7 @@ module tb_evb_csr;
         for (int s = 0; s < NumErrorSlots; s++) begin
           err_valid[s] = ($urandom_range(99) < record_percent);
           err[s] = error_rec_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-          err[s].kind = error_type_e'($urandom_range(1, 5));
+          err[s].kind = error_type_e'($urandom_range(1, 6));
         end
       end else begin
         err_valid = '0;
@@ -438,6 +445,11 @@ module tb_evb_csr;
   // A count above what the build can hold acts as the largest value it holds
   function automatic logic [31:0] fitted(logic [31:0] value, int bits);
     return (value >= (32'd1 << bits)) ? (32'd1 << bits) - 1 : value;
+  endfunction
+
+  // ID_WINDOW holds 1 to 2^29
+  function automatic bit window_valid(logic [31:0] value);
+    return value >= 1 && value <= WindowMax;
   endfunction
 
   // Check the active copy against a derivation written from the specification
@@ -465,6 +477,7 @@ module tb_evb_csr;
     expect_equal({when, " handles_xon"}, cfg.handles_xon, fitted(shadow_model[12'h128], HandleBits
                  ));
     expect_equal({when, " cam_xoff"}, cfg.cam_xoff, fitted(shadow_model[12'h12C], CamBits));
+    expect_equal({when, " id_window"}, cfg.id_window, shadow_model[12'h130]);
     for (int c = 0; c < NumClasses; c++) begin
       logic [31:0] ctrl;
       logic [NumPorts-1:0] expected_enabled;
@@ -504,7 +517,7 @@ module tb_evb_csr;
                      effective);
       end
     end
-    invalid = total > NumCells;
+    invalid = total > NumCells || !window_valid(shadow_model[12'h130]);
     expect_equal({when, " invalid"}, cfg.invalid, invalid);
   endtask
 
@@ -562,6 +575,7 @@ module tb_evb_csr;
       strobe = 4'($urandom());
       // Keep most writes to sane values so the configuration stays valid often
       if ($urandom_range(3) != 0 && addr >= 12'h200) data = data & 32'h0000_001F;
+      if ($urandom_range(3) != 0 && addr == WindowAddr) data = data >> $urandom_range(2, 31);
       for (int b = 0; b < 4; b++) begin
         merged[8*b+:8] = strobe[b] ? data[8*b+:8] : shadow_model[addr][8*b+:8];
       end
@@ -649,7 +663,7 @@ module tb_evb_csr;
   function automatic bit is_mapped(logic [11:0] addr);
     if (addr[1:0] != 0) return 0;
     if (addr <= 12'h028 || (addr >= 12'h030 && addr <= 12'h03C)) return 1;
-    if (addr >= 12'h100 && addr <= 12'h12C) return 1;
+    if (addr >= 12'h100 && addr <= 12'h130) return 1;
     if (addr >= 12'h200 && addr < 12'h280 && (addr & 12'h1F) <= 12'h14) return 1;
     if (addr >= 12'h400 && addr < 12'h400 + 16 * MapPorts) return 1;
     if (addr >= 12'h500 && addr < 12'h580 + 4 * GlobalStats) return 1;
@@ -994,6 +1008,178 @@ module tb_evb_csr;
     read_expect(12'h594, global_model[5], "CFG_REJECTS");
   endtask
 
+  // Read STATUS and compare its CFG_INVALID bit
+  task automatic status_expect(bit invalid, string what);
+    logic [31:0] data;
+    bit error;
+    apb_read(12'h008, data, error);
+    if (error) fail($sformatf("read of STATUS %s returned pslverr", what));
+    expect_equal($sformatf("STATUS.CFG_INVALID %s", what), data[1], invalid);
+  endtask
+
+  // Write ID_WINDOW while drained and check the copy loaded in the next cycle
+  task automatic window_write(logic [31:0] data, logic [3:0] strobe, logic [31:0] stored);
+    apb_write(WindowAddr, data, strobe, 1'b0);
+    shadow_model[WindowAddr] = stored;
+    read_expect(WindowAddr, stored, "ID_WINDOW read back");
+    @(posedge clk);
+    #1;
+    check_active($sformatf("ID_WINDOW 0x%0h", stored));
+  endtask
+
+  // ID_WINDOW reset value, read back, range and rejected writes
+  task automatic test_id_window();
+    logic [31:0] values[8];
+    bit invalid[8];
+    logic [31:0] data;
+    bit error;
+    cfg_t held;
+    $display("tb_evb_csr: ID_WINDOW");
+
+    // Reset value
+    read_expect(WindowAddr, WindowReset, "ID_WINDOW after reset");
+    expect_equal("id_window after reset", cfg.id_window, WindowReset);
+    status_expect(1'b0, "after reset");
+
+    // Values around the range, with the validity the range gives
+    values = '{
+        32'd1,
+        32'h2000_0000,
+        32'h2000_0001,
+        32'd0,
+        32'h1FFF_FFFF,
+        32'h7FFF_FFFF,
+        32'h4000_0000,
+        32'd65536
+    };
+    invalid = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0};
+    foreach (values[i]) begin
+      $display("tb_evb_csr: ID_WINDOW of 0x%08h", values[i]);
+      window_write(values[i], 4'hF, values[i]);
+      expect_equal($sformatf("invalid with ID_WINDOW 0x%0h", values[i]), cfg.invalid, invalid[i]);
+      status_expect(invalid[i], $sformatf("with ID_WINDOW 0x%0h", values[i]));
+    end
+
+    // Bit 31 is not stored, and byte strobes merge
+    window_write(32'hFFFF_FFFF, 4'hF, 32'h7FFF_FFFF);
+    status_expect(1'b1, "with all ones written");
+    window_write(32'hA000_0000, 4'h8, 32'h20FF_FFFF);
+    status_expect(1'b1, "with 0x20FFFFFF");
+    window_write(32'h0000_0000, 4'h7, 32'h2000_0000);
+    status_expect(1'b0, "with 2^29 left by byte writes");
+    window_write(32'h0000_1200, 4'hA, 32'h0000_1200);
+    status_expect(1'b0, "with 0x1200");
+
+    // The word above ID_WINDOW is not mapped
+    apb_read(12'h134, data, error);
+    expect_equal("pslverr of a read at 0x134", 64'(error), 1);
+    expect_equal("data of a read at 0x134", data, 0);
+
+    // Writes under traffic are rejected and leave both copies
+    foreach (values[i]) begin
+      if (i > 3) break;
+      set_drained(0);
+      repeat (2) @(posedge clk);
+      held = cfg;
+      apb_write(WindowAddr, values[i], 4'hF, 1'b1);
+      global_model[5]++;
+      irq_model[0] = 1'b1;
+      read_expect(WindowAddr, 32'h0000_1200, "ID_WINDOW after a rejected write");
+      repeat (2) @(posedge clk);
+      if (cfg != held) fail("active configuration changed by a rejected ID_WINDOW write");
+      expect_equal("id_window after a rejected write", cfg.id_window, 32'h1200);
+      set_drained(1);
+      repeat (3) @(posedge clk);
+      #1;
+      check_active("after a rejected ID_WINDOW write");
+      status_expect(1'b0, "after a rejected ID_WINDOW write");
+    end
+    read_expect(12'h594, global_model[5], "CFG_REJECTS after ID_WINDOW writes");
+
+    // Back to the reset value
+    window_write(WindowReset, 4'hF, WindowReset);
+    status_expect(1'b0, "with the reset value written back");
+    apb_write(12'h00C, 32'h1, 4'h1, 1'b0);
+    irq_model[0] = 1'b0;
+
+    // Leave the statistics as reset left them for the tests that follow
+    apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+    repeat (4) @(posedge clk);
+    read_expect(12'h594, 0, "CFG_REJECTS after the clear");
+  endtask
+
+  // Raise the out-of-window pulse for the next cycles given, one bit a cycle
+  task automatic out_of_window_pulses(int count, int gap_percent);
+    int raised;
+    raised = 0;
+    while (raised < count) begin
+      // Drive after the stimulus process, which also writes at the falling edge
+      @(negedge clk);
+      #2;
+      table_stat = '0;
+      if ($urandom_range(99) >= gap_percent) begin
+        table_stat.out_of_window = 1'b1;
+        table_stat.header_cls = class_t'($urandom_range(NumClasses - 1));
+        raised++;
+      end
+    end
+    @(negedge clk);
+    #2;
+    table_stat = '0;
+  endtask
+
+  // OUT_OF_WINDOW_FRAGS counts each pulse, clears, and loses the one that meets the clear
+  task automatic test_out_of_window();
+    bit meet;
+    $display("tb_evb_csr: OUT_OF_WINDOW_FRAGS");
+    apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+    repeat (4) @(posedge clk);
+    read_expect(OutOfWindowAddr, 0, "OUT_OF_WINDOW_FRAGS after a clear");
+
+    // Single and back-to-back pulses
+    out_of_window_pulses(25, 50);
+    out_of_window_pulses(12, 0);
+    repeat (4) @(posedge clk);
+    read_expect(OutOfWindowAddr, 37, "OUT_OF_WINDOW_FRAGS after 37 pulses");
+    expect_equal("model OUT_OF_WINDOW_FRAGS", global_model[10], 37);
+    read_expect(12'h5A4, 0, "OUT_OF_ORDER_FULL beside OUT_OF_WINDOW_FRAGS");
+    read_expect(12'h514, 0, "ORPHAN_FRAGS of class 0 beside OUT_OF_WINDOW_FRAGS");
+
+    // A clear empties it
+    apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+    repeat (4) @(posedge clk);
+    read_expect(OutOfWindowAddr, 0, "OUT_OF_WINDOW_FRAGS after the clear");
+    out_of_window_pulses(5, 0);
+    repeat (4) @(posedge clk);
+    read_expect(OutOfWindowAddr, 5, "OUT_OF_WINDOW_FRAGS counting after the clear");
+
+    // Pulses in the cycle before the clear, in its cycle and in the cycle after:
+    // the first two are cleared and only the last one counts
+    meet = 1'b0;
+    fork
+      apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        for (int k = 0; k < 3; k++) begin
+          #2;
+          table_stat = '0;
+          table_stat.out_of_window = 1'b1;
+          if (k == 1) meet = stats_clear;
+          @(negedge clk);
+        end
+        #2;
+        table_stat = '0;
+      end
+    join
+    checks++;
+    if (!meet) fail("out-of-window pulse did not meet the clear");
+    repeat (4) @(posedge clk);
+    read_expect(OutOfWindowAddr, 1, "OUT_OF_WINDOW_FRAGS after a pulse met the clear");
+    expect_equal("model OUT_OF_WINDOW_FRAGS after the meet", global_model[10], 1);
+    read_counters("after the out-of-window clear");
+  endtask
+
   // Leak check pulses once on each entry to drained
   task automatic test_leak_check();
     int count_before;
@@ -1048,6 +1234,9 @@ module tb_evb_csr;
 
     // An access in the first cycle after reset
     read_expect(12'h000, 32'hEB0C_0001, "ID in the first cycle");
+    if (test == "all" || test == "window") begin
+      test_id_window();
+    end
     if (test == "all" || test == "regs") begin
       test_reset_values();
       test_read_write(300);
@@ -1061,6 +1250,9 @@ module tb_evb_csr;
     end
     if (test == "all" || test == "stats") begin
       test_counters(2000);
+    end
+    if (test == "all" || test == "window") begin
+      test_out_of_window();
     end
     if (test == "all" || test == "errq") begin
       test_error_queue();

@@ -25,7 +25,8 @@ module tb_evb_ingress;
     PlanDrop,
     PlanRetryRelease,
     PlanRetryAccept,
-    PlanOrphan
+    PlanOrphan,
+    PlanAgreement
   } plan_e;
 
   typedef struct packed {
@@ -48,6 +49,8 @@ module tb_evb_ingress;
     bit bcid_mismatch;
     int retries;
     int wake_delay;
+    int space_retries;
+    int space_delay;
     outcome_e outcome;
     event_id_t event_id;
     class_t cls;
@@ -74,6 +77,8 @@ module tb_evb_ingress;
       bcid_mismatch = 1'b0;
       retries = 0;
       wake_delay = 20;
+      space_retries = 0;
+      space_delay = 0;
     endfunction
     // Reference CRC-32 (zlib), fed byte by byte with each word little-endian
     static function automatic logic [31:0] ref_crc32(word_t words[$], int count);
@@ -479,9 +484,13 @@ module tb_evb_ingress;
   hdr_rsp_t lane_response;
   int unsigned lane_wake_time;
   int unsigned lane_first_retry;
+  int unsigned lane_last_retry;
+  bit lane_retried;
+  bit lane_wake_on_accept;
   int unsigned bump_release_at;
   int unsigned bump_accept_at;
   int lookups_seen;
+  int expired_resends;
 
   task automatic lane_request();
     hdr_rsp_t response;
@@ -497,7 +506,11 @@ module tb_evb_ingress;
       end
       lane_fragment = lookup_queue.pop_front();
       lane_attempt  = 0;
+      lane_retried  = 1'b0;
       lookups_seen++;
+      // A wake-up left over from the previous fragment would wake this one early
+      bump_accept_at = 0;
+      bump_release_at = 0;
     end else begin
       lane_attempt++;
     end
@@ -509,29 +522,46 @@ module tb_evb_ingress;
       fail($sformatf("request %p does not match fragment %0d", hdr, lane_fragment.number));
     end
 
-    // Check the retry wake-up
-    if (lane_attempt > 0 && lane_fragment.plan != PlanOrphan && cycle <= lane_wake_time) begin
-      fail($sformatf(
-           "fragment %0d re-sent at %0d before its wake-up at %0d",
-           lane_fragment.number,
-           cycle,
-           lane_wake_time
-           ));
-    end
-    if (lane_fragment.plan == PlanOrphan && lane_attempt > 0) begin
-      if (!hdr.wait_expired) begin
-        fail("orphan wait re-send without wait_expired");
+    // Check the retry wake-up. After a retry that wakes on accepts the port also wakes once it
+    // has held the header for the orphan wait, and then sends it with wait_expired.
+    if (lane_attempt > 0) begin
+      int unsigned expiry;
+      expiry = lane_first_retry + OrphanWait;
+      if (expiry < lane_last_retry) begin
+        expiry = lane_last_retry;
       end
-      if (cycle < lane_first_retry + OrphanWait || cycle > lane_first_retry + OrphanWait +
-          OrphanSlack) begin
+      if (hdr.wait_expired) begin
+        if (!lane_wake_on_accept) begin
+          fail($sformatf("fragment %0d sent with wait_expired after a retry that wakes on releases",
+                         lane_fragment.number));
+        end else if (cycle < lane_first_retry + OrphanWait) begin
+          fail($sformatf("fragment %0d sent with wait_expired %0d cycles after its first retry",
+                         lane_fragment.number, cycle - lane_first_retry));
+        end
+      end else if (cycle <= lane_wake_time) begin
         fail($sformatf(
-             "orphan wait re-send after %0d cycles, wait is %0d",
+             "fragment %0d re-sent at %0d before its wake-up at %0d",
+             lane_fragment.number,
+             cycle,
+             lane_wake_time
+             ));
+      end
+      if (lane_wake_on_accept && cycle > expiry + OrphanSlack) begin
+        fail($sformatf(
+             "fragment %0d re-sent %0d cycles after its first retry, wait is %0d",
+             lane_fragment.number,
              cycle - lane_first_retry,
              OrphanWait
              ));
       end
     end else if (hdr.wait_expired) begin
-      fail("wait_expired set without an orphan wait");
+      fail($sformatf("fragment %0d sent first with wait_expired", lane_fragment.number));
+    end
+    expired_resends += int'(hdr.wait_expired);
+    if ((lane_fragment.plan == PlanOrphan || lane_fragment.plan == PlanAgreement) &&
+        lane_attempt == ((lane_fragment.plan == PlanOrphan) ? 1 : lane_fragment.retries) &&
+        !hdr.wait_expired) begin
+      fail($sformatf("fragment %0d: wait ended without wait_expired", lane_fragment.number));
     end
 
     // Answer by plan
@@ -570,15 +600,50 @@ module tb_evb_ingress;
           response.disp = DispRetry;
           response.wake_on_accept = 1'b1;
           response.wake_count = accept_count;
-          lane_first_retry = cycle + latency;
+          lane_wake_time = '1;
           final_answer = 1'b0;
         end else begin
           response.disp   = DispDrop;
           response.reason = DropOrphan;
         end
       end
+      PlanAgreement: begin
+        if (lane_attempt < lane_fragment.retries) begin
+          // Another header takes over the wait before the last retry, and nothing wakes the last
+          response.disp = DispRetry;
+          response.wake_on_accept = 1'b1;
+          response.wake_count = accept_count;
+          if (lane_attempt + 1 < lane_fragment.retries) begin
+            lane_wake_time = cycle + latency + lane_fragment.wake_delay;
+            bump_accept_at = lane_wake_time;
+          end else begin
+            lane_wake_time = '1;
+            bump_accept_at = 0;
+          end
+          bump_release_at = cycle + latency + 1 + $urandom_range(OrphanWait / 2);
+          final_answer = 1'b0;
+        end else if (lane_attempt < lane_fragment.retries + lane_fragment.space_retries) begin
+          // Judged after the wait and refused for space
+          response.disp = DispRetry;
+          response.wake_count = release_count;
+          lane_wake_time = cycle + latency + lane_fragment.space_delay;
+          bump_release_at = lane_wake_time;
+          bump_accept_at = cycle + latency + 2;
+          final_answer = 1'b0;
+        end else begin
+          response.disp = DispAccept;
+        end
+      end
       default: ;
     endcase
+    if (response.disp == DispRetry) begin
+      if (!lane_retried) begin
+        lane_first_retry = cycle + latency;
+      end
+      lane_retried = 1'b1;
+      lane_last_retry = cycle + latency;
+      lane_wake_on_accept = response.wake_on_accept;
+    end
     if (response.disp == DispAccept) begin
       lane_fragment.handle = next_handle;
       next_handle++;
@@ -1125,7 +1190,9 @@ module tb_evb_ingress;
   // Test: drop, retry and orphan-wait dispositions
   task automatic test_dispositions();
     Fragment f;
-    drop_reason_e reasons[5] = '{DropLate, DropOrphan, DropDuplicate, DropRefused, DropDisabled};
+    drop_reason_e reasons[6] = '{
+        DropLate, DropOrphan, DropDuplicate, DropRefused, DropDisabled, DropOutOfWindow
+    };
     longint stalls;
     set_environment(90, 80, 80, 80, 90, 3, 12, 5);
     foreach (reasons[i]) begin
@@ -1176,6 +1243,75 @@ module tb_evb_ingress;
     send(f);
     send(Fragment::build(32'h74, 9));
     drain("orphan wait");
+  endtask
+
+  // Test: agreement waits in data-driven mode and out-of-window drops
+  task automatic test_agreement();
+    Fragment f;
+    set_environment(90, 80, 80, 80, 90, 3, 12, 5);
+    cfg.mode = ModeData;
+
+    $display("%0d: agreement wait ended by the orphan wait, long body", cycle);
+    f = Fragment::build(32'hA0, 150);
+    f.plan = PlanAgreement;
+    f.retries = 1;
+    send(f);
+    send(Fragment::build(32'hA1, 12));
+    drain("agreement ended by the orphan wait");
+
+    $display("%0d: woken twice by other waiting headers, then by the orphan wait", cycle);
+    f = Fragment::build(32'hA2, 40);
+    f.plan = PlanAgreement;
+    f.retries = 3;
+    f.wake_delay = OrphanWait / 3;
+    send(f);
+    drain("agreement woken by the count");
+
+    $display("%0d: empty fragment held at its trailer through the wait", cycle);
+    f = Fragment::build(32'hA3, 0);
+    f.plan = PlanAgreement;
+    f.retries = 1;
+    send(f);
+    drain("agreement of an empty fragment");
+
+    $display("%0d: refused for space after the wait, which does not expire", cycle);
+    f = Fragment::build(32'hA4, 90);
+    f.plan = PlanAgreement;
+    f.retries = 1;
+    f.space_retries = 1;
+    f.space_delay = 3 * OrphanWait;
+    send(f);
+    drain("space retry after the wait");
+
+    $display("%0d: out of window with a long body, then the same ID again", cycle);
+    f = Fragment::build(32'hA5, 300);
+    f.plan = PlanDrop;
+    f.reason = DropOutOfWindow;
+    send(f);
+    send(Fragment::build(32'hA5, 20));
+    f = Fragment::build(32'hA6, 0);
+    f.plan = PlanDrop;
+    f.reason = DropOutOfWindow;
+    send(f);
+    send(Fragment::build(32'hA7, 5));
+    drain("out of window");
+
+    $display("%0d: out of window while the stream runs back to back", cycle);
+    set_environment(100, 100, 100, 100, 100, 4, 4, 2);
+    for (int i = 0; i < 20; i++) begin
+      f = Fragment::build(32'hB00 + i, $urandom_range(0, 64));
+      if (i % 3 == 1) begin
+        f.plan = PlanDrop;
+        f.reason = DropOutOfWindow;
+      end
+      send(f);
+    end
+    drain("out of window back to back");
+    cfg.mode = ModeTrigger;
+    $display("%0d: %0d headers sent again after the orphan wait", cycle, expired_resends);
+    if (expired_resends != 4) begin
+      fail($sformatf("%0d headers sent again after the orphan wait, expected 4", expired_resends));
+    end
   endtask
 
   // Test: a disabled port consumes and counts without lookups
@@ -1278,13 +1414,19 @@ module tb_evb_ingress;
       choice = $urandom_range(0, 99);
       if (choice < 10) begin
         f.plan   = PlanDrop;
-        f.reason = drop_reason_e'($urandom_range(1, 5));
+        f.reason = drop_reason_e'($urandom_range(1, 6));
       end else if (choice < 20) begin
         // Keep trigger-driven retries inside the orphan wait
         f.plan = (choice < 15) ? PlanRetryRelease : PlanRetryAccept;
         if (cfg.mode == ModeData) begin
           f.retries = $urandom_range(1, 2);
           f.wake_delay = $urandom_range(1, 2 * OrphanWait);
+          if (choice >= 18) begin
+            f.plan = PlanAgreement;
+            f.wake_delay = $urandom_range(1, OrphanWait);
+            f.space_retries = $urandom_range(0, 1);
+            f.space_delay = $urandom_range(1, 2 * OrphanWait);
+          end
         end else begin
           f.retries = 1;
           f.wake_delay = $urandom_range(1, OrphanWait / 2);
@@ -1345,6 +1487,7 @@ module tb_evb_ingress;
       "duplicate": test_duplicate();
       "truncation": test_truncation();
       "dispositions": test_dispositions();
+      "agreement": test_agreement();
       "disabled": test_disabled();
       "reset": test_reset();
       "random": test_random(count);
