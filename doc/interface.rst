@@ -591,8 +591,10 @@ and lie far ahead of the run. In data-driven mode the block therefore limits
 how far one header can move the newest ID. In trigger-driven mode only
 accepts move the newest ID, so no window applies there.
 
-A data-driven header that misses the open and remembered events is judged
-against the newest ID in this order:
+A data-driven header from a port that is disabled or not expected by its
+class is dropped for that reason before any of this. Any other data-driven
+header that misses the open and remembered events is judged against the
+newest ID in this order:
 
 1. It is out of window if its ID is newer than the newest ID by more than
    2^30, or by more than ``ID_WINDOW`` when it does not confirm the jump
@@ -658,7 +660,9 @@ window opens an event that times out, and its ID moves the newest ID. At a run
 start, a header that nothing agrees with within ``ORPHAN_WAIT`` sets the
 newest ID unchecked. And a link whose event counter is off by a constant
 confirms its own jump if its class expects that port alone. A fragment source
-must not send fragments of an earlier run after a run start.
+must not send fragments of an earlier run after a run start. A jump of the
+IDs by more than 2^30 is never followed, because every header beyond it is
+out of window. It needs a run start.
 
 Admission
 ~~~~~~~~~
