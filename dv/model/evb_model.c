@@ -235,6 +235,20 @@ uint32_t config_dest_enable(const model_config *config)
     return mask ? mask : 1u;
 }
 
+/* First fragment filed under an event for a port that was not dropped out of
+ * window, -1 if none */
+int first_filed(const model_event *event, int port)
+{
+    int k;
+
+    for (k = 0; k < event->candidates[port].count; k++) {
+        if (evb_model.fragments[event->candidates[port].items[k]].fate != FATE_OUT_OF_WINDOW) {
+            return event->candidates[port].items[k];
+        }
+    }
+    return -1;
+}
+
 /* Classes the event can have: known from its output or accept, else any opener's */
 int event_class_mask(const model_event *event)
 {
@@ -251,8 +265,8 @@ int event_class_mask(const model_event *event)
         return 1 << event->accept_cls;
     }
     for (port = 0; port < MAX_PORTS; port++) {
-        if (event->candidates[port].count) {
-            mask |= 1 << evb_model.fragments[event->candidates[port].items[0]].cls;
+        if (first_filed(event, port) >= 0) {
+            mask |= 1 << evb_model.fragments[first_filed(event, port)].cls;
         }
     }
     return mask;
@@ -286,6 +300,9 @@ int config_invalid(const model_config *config)
     long long total = 0;
     int cls;
 
+    if (config->id_window < 1 || config->id_window > ID_WINDOW_MAX) {
+        return 1;
+    }
     for (cls = 0; cls < NUM_CLASSES; cls++) {
         long long reserved = config->reserved_cells[cls];
         uint32_t expected = class_expected(config, cls);
@@ -303,9 +320,9 @@ int config_invalid(const model_config *config)
 
 /* Unwrapped IDs
  * Each 32-bit ID is turned into a sequence number relative to the newest ID
- * that a header or accept of the run has carried, so that an ID that comes
- * round again after the 2^32 IDs wrap is a new event. An ID exactly 2^31
- * away is not newer, so it is taken as the older one. */
+ * of the run, so that an ID that comes round again after the 2^32 IDs wrap is
+ * a new event. An ID exactly 2^31 away is not newer, so it is taken as the
+ * older one. */
 
 long long model_unwrap(uint32_t id)
 {
@@ -321,23 +338,151 @@ long long model_unwrap(uint32_t id)
     return evb_model.seen_newest - (ID_SPAN - (long long)ahead);
 }
 
-void model_note_seen(long long seq, long long cycle)
+static void reference_move(long long seq)
 {
-    seen_id *entry;
-
     if (!evb_model.seen_valid || seq > evb_model.seen_newest) {
         evb_model.seen_newest = seq;
     }
     evb_model.seen_valid = 1;
-    evb_model.seen = (seen_id *)model_grow(evb_model.seen, &evb_model.seen_capacity,
-                                           evb_model.seen_count + 1, sizeof(seen_id));
-    entry = &evb_model.seen[evb_model.seen_count++];
+}
+
+/* Earliest cycle of each run in which its newest ID can have been set */
+static long long *run_first_set_slot(int run)
+{
+    if (run >= evb_model.run_capacity) {
+        int old = evb_model.run_capacity;
+        int index;
+
+        evb_model.run_first_set = (long long *)model_grow(
+            evb_model.run_first_set, &evb_model.run_capacity, run + 1, sizeof(long long));
+        for (index = old; index < evb_model.run_capacity; index++) {
+            evb_model.run_first_set[index] = NEVER_CYCLE;
+        }
+    }
+    return &evb_model.run_first_set[run];
+}
+
+/* The newest ID of the run can be set no earlier than the returned cycle. A
+ * fragment still in flight may carry a header that agrees with a waiting one,
+ * so its word 2 bounds the cycle as well. */
+long long model_run_first_set(int run)
+{
+    long long first = *run_first_set_slot(run);
+    int port;
+
+    if (run != evb_model.run) {
+        return first;
+    }
+    for (port = 0; port < MAX_PORTS; port++) {
+        if (evb_model.pending_word2[port] >= 0 && evb_model.pending_word2[port] < first) {
+            first = evb_model.pending_word2[port];
+        }
+    }
+    return first;
+}
+
+/* Accepts of trigger-driven mode move the newest ID at once */
+void model_note_accept(long long seq, long long cycle)
+{
+    seen_id *entry;
+    long long *first = run_first_set_slot(evb_model.run);
+
+    reference_move(seq);
+    evb_model.accepts = (seen_id *)model_grow(evb_model.accepts, &evb_model.accept_capacity,
+                                              evb_model.accept_count + 1, sizeof(seen_id));
+    entry = &evb_model.accepts[evb_model.accept_count++];
     entry->run = evb_model.run;
     entry->seq = seq;
     entry->cycle = cycle;
+    if (cycle < *first) {
+        *first = cycle;
+    }
 }
 
-/* Newest ID of a run seen in or before a cycle, -NEVER_CYCLE if none */
+/* A data-driven header that waits for agreement is judged once a header of
+ * another port confirms it, so no earlier than the later lookup of the two, or
+ * once its port has held it for ORPHAN_WAIT cycles */
+static void note_agreement(const model_fragment *header)
+{
+    long long *first = run_first_set_slot(header->run);
+    long long lookup = fragment_lookup_lo(header);
+    int index;
+
+    if (lookup + (long long)header->orphan_wait < *first) {
+        *first = lookup + (long long)header->orphan_wait;
+    }
+    for (index = evb_model.run_fragment_start; index < evb_model.fragment_count; index++) {
+        const model_fragment *other = &evb_model.fragments[index];
+        long long distance = other->seq - header->seq;
+        long long later;
+
+        if (lookup >= *first) {
+            return;
+        }
+        if (other == header || other->kind != KIND_CANDIDATE || !other->data_driven ||
+            other->port == header->port || other->run != header->run) {
+            continue;
+        }
+        if (distance < 0) {
+            distance = -distance;
+        }
+        if (distance > (long long)header->id_window) {
+            continue;
+        }
+        later = fragment_lookup_lo(other) > lookup ? fragment_lookup_lo(other) : lookup;
+        if (later < *first) {
+            *first = later;
+        }
+    }
+}
+
+/* A header confirms a jump candidate from another port within the window
+ * either way, or from the candidate's own port when its class expects that
+ * port alone and it lies 1 to ID_WINDOW ahead */
+int window_confirms(long long candidate_seq, int candidate_port, const model_fragment *header)
+{
+    long long ahead = header->seq - candidate_seq;
+    long long window = (long long)header->id_window;
+
+    if (header->port != candidate_port) {
+        return ahead >= -window && ahead <= window;
+    }
+    return header->class_single_port && ahead >= 1 && ahead <= window;
+}
+
+/* Move the unwrap reference as the block moves its newest ID. A data-driven
+ * header far ahead moves it only when it confirms the previous far header, so
+ * that a corrupted ID does not shift later IDs into another wrap. Headers in
+ * trigger-driven mode never move it. */
+void model_note_header(const model_fragment *header)
+{
+    long long ahead;
+
+    if (!evb_model.seen_valid) {
+        reference_move(header->seq);
+    }
+    if (!header->data_driven) {
+        return;
+    }
+    note_agreement(header);
+    ahead = header->seq - evb_model.seen_newest;
+    if (ahead <= (long long)header->id_window) {
+        reference_move(header->seq);
+        return;
+    }
+    if (ahead <= ID_QUARTER && evb_model.jump_valid &&
+        evb_model.jump_seq > evb_model.seen_newest &&
+        window_confirms(evb_model.jump_seq, evb_model.jump_port, header)) {
+        reference_move(header->seq);
+        evb_model.jump_valid = 0;
+        return;
+    }
+    evb_model.jump_valid = 1;
+    evb_model.jump_seq = header->seq;
+    evb_model.jump_port = header->port;
+}
+
+/* Newest ID of a run certainly moved in or before a cycle, -NEVER_CYCLE if none */
 long long model_newest_seen_by(int run, long long cycle)
 {
     long long newest = -NEVER_CYCLE;
@@ -469,9 +614,18 @@ long long event_open_lo(const model_event *event)
                 &evb_model.fragments[event->candidates[port].items[k]];
             long long lookup = fragment_lookup_lo(fragment);
 
-            if (lookup < earliest) {
+            if (fragment->fate != FATE_OUT_OF_WINDOW && lookup < earliest) {
                 earliest = lookup;
             }
+        }
+    }
+
+    /* A data-driven header waits for agreement until the newest ID is set */
+    if (event->data_driven && earliest != NEVER_CYCLE) {
+        long long first_set = model_run_first_set(event->run);
+
+        if (first_set != NEVER_CYCLE && first_set > earliest) {
+            earliest = first_set;
         }
     }
     return earliest;
@@ -493,6 +647,19 @@ long long fragment_lookup_hi(const model_fragment *fragment)
         return fragment->last_cycle + CLOSE_MARGIN;
     }
     return fragment->lookup_held ? NEVER_CYCLE : fragment->word2_cycle + LOOKUP_LATENCY;
+}
+
+/* Latest final answer to a header. A port takes the word at the trailer
+ * position only after the answer, so a fragment that did not end early was
+ * answered before its last word. */
+long long fragment_judged_hi(const model_fragment *fragment)
+{
+    long long hi = fragment_lookup_hi(fragment);
+
+    if (fragment->received >= fragment->length && fragment->last_cycle < hi) {
+        hi = fragment->last_cycle;
+    }
+    return hi;
 }
 
 /* Input timing reported by the testbench */
@@ -552,6 +719,25 @@ int port_stalled(int port, long long first, long long last)
     return low < list->count && list->first[low] <= last;
 }
 
+/* Whether a port's tready was low in every cycle from first to last */
+int port_held(int port, long long first, long long last)
+{
+    const stall_list *list = &evb_model.stalls[port];
+    int low = 0;
+    int high = list->count;
+
+    while (low < high) {
+        int middle = (low + high) / 2;
+
+        if (list->last[middle] < first) {
+            low = middle + 1;
+        } else {
+            high = middle;
+        }
+    }
+    return low < list->count && list->first[low] <= first && list->last[low] >= last;
+}
+
 /* Setup and reset */
 
 static void free_traffic(void)
@@ -581,8 +767,14 @@ static void free_traffic(void)
     free(evb_model.records);
     free(evb_model.rejections);
     free(evb_model.seen);
+    free(evb_model.accepts);
+    free(evb_model.run_first_set);
     evb_model.seen = NULL;
     evb_model.seen_count = evb_model.seen_capacity = 0;
+    evb_model.accepts = NULL;
+    evb_model.accept_count = evb_model.accept_capacity = 0;
+    evb_model.run_first_set = NULL;
+    evb_model.run_capacity = 0;
     evb_model.fragments = NULL;
     evb_model.events = NULL;
     evb_model.buckets = NULL;
@@ -600,6 +792,8 @@ static void clear_run_state(void)
     memset(evb_model.newest_accept_valid, 0, sizeof evb_model.newest_accept_valid);
     memset(evb_model.order_valid, 0, sizeof evb_model.order_valid);
     evb_model.seen_valid = 0;
+    evb_model.jump_valid = 0;
+    evb_model.run_fragment_start = evb_model.fragment_count;
 }
 
 void evb_model_reset(void)
@@ -671,12 +865,12 @@ void evb_model_accept(long long word, long long cycle)
     evb_model.stats_dirty = 1;
     evb_model.accepts_received++;
 
-    /* Move the newest ID in either building mode */
-    seq = model_unwrap(id);
-    model_note_seen(seq, cycle);
+    /* An accept of data-driven mode is only counted */
     if (evb_model.active.mode & 1) {
         return;
     }
+    seq = model_unwrap(id);
+    model_note_accept(seq, cycle);
     check_supported(cls);
 
     /* Reject an accept that is not newer than its class, or that meets an
@@ -777,6 +971,9 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
     fragment->event = -1;
     fragment->word2_cycle = evb_model.pending_word2[port];
     fragment->lookup_held = 1;
+    fragment->data_driven = (int)(evb_model.active.mode & 1);
+    fragment->id_window = evb_model.active.id_window;
+    fragment->orphan_wait = evb_model.active.orphan_wait;
     evb_model.pending_word2[port] = -1;
     if (fragment->word2_cycle < first_cycle || fragment->word2_cycle > last_cycle) {
         fragment->word2_cycle = -1;
@@ -818,12 +1015,16 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
         }
     }
 
+    fragment->class_expects_port =
+        (int)((class_expected(&evb_model.active, fragment->cls) >> port) & 1);
+    fragment->class_single_port = bit_count(class_expected(&evb_model.active, fragment->cls)) == 1;
+
     /* File it under its event. Whether it repeats the port's previous accepted ID
      * depends on the fate of earlier fragments, so the finish decides that. */
     fragment->kind = KIND_CANDIDATE;
     fragment->fate = FATE_OPEN;
     fragment->seq = model_unwrap(fragment->id);
-    model_note_seen(fragment->seq, fragment_lookup_lo(fragment));
+    model_note_header(fragment);
     {
         int event_index = model_get_event(evb_model.run, fragment->seq);
         model_event *event = &evb_model.events[event_index];

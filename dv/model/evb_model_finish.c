@@ -18,6 +18,7 @@ enum fragment_counter {
     COUNT_ORPHAN,
     COUNT_DUPLICATE,
     COUNT_TRUNCATED,
+    COUNT_OUT_OF_WINDOW,
     FRAGMENT_COUNTERS
 };
 
@@ -44,7 +45,8 @@ enum global_counter {
     GLOBAL_TRUNCATED,
     GLOBAL_ACCEPTS_RECEIVED,
     GLOBAL_OUT_OF_ORDER_OPENS,
-    GLOBAL_OUT_OF_ORDER_FULL
+    GLOBAL_OUT_OF_ORDER_FULL,
+    GLOBAL_OUT_OF_WINDOW
 };
 
 #define EFFECT_NONE 0
@@ -81,8 +83,8 @@ static int event_first_class(const model_event *event)
     int port;
 
     for (port = 0; port < MAX_PORTS; port++) {
-        if (event->candidates[port].count) {
-            return evb_model.fragments[event->candidates[port].items[0]].cls;
+        if (first_filed(event, port) >= 0) {
+            return evb_model.fragments[first_filed(event, port)].cls;
         }
     }
     return event->has_accept ? event->accept_cls : -1;
@@ -391,7 +393,9 @@ static void settle_fragment(model_fragment *fragment, int fragment_index, int re
         model_mismatch("port %d event %u (cycle %lld): the fragment repeats the ID of the port's "
                        "previous accepted fragment, so it must be dropped, but it was %s",
                        fragment->port, fragment->id, fragment->first_cycle,
-                       fragment->fate == FATE_ORPHAN ? "reported as an orphan" : "accepted");
+                       fragment->fate == FATE_ORPHAN           ? "reported as an orphan"
+                       : fragment->fate == FATE_OUT_OF_WINDOW ? "reported out of window"
+                                                               : "accepted");
     }
     if (fragment->orphan_required && fragment->fate != FATE_ORPHAN) {
         model_mismatch("port %d event %u: a later fragment was sent, so this one must be an "
@@ -402,6 +406,8 @@ static void settle_fragment(model_fragment *fragment, int fragment_index, int re
         fragment->disposition = DISP_ACCEPTED;
     } else if (fragment->fate == FATE_ORPHAN) {
         fragment->disposition = DISP_ORPHAN;
+    } else if (fragment->fate == FATE_OUT_OF_WINDOW) {
+        fragment->disposition = DISP_OUT_OF_WINDOW;
     } else if (repeat == REPEAT_CERTAIN) {
         fragment->disposition = DISP_REPEAT;
     } else {
@@ -415,6 +421,108 @@ static void settle_fragment(model_fragment *fragment, int fragment_index, int re
     }
     free(fragment->payload);
     fragment->payload = NULL;
+}
+
+/* Latest cycle in which an event opened by an accept can have opened: before
+ * any of its fragments was answered, and a deadline before its close */
+static long long accept_open_hi(const model_event *event)
+{
+    long long latest = NEVER_CYCLE;
+    int port;
+
+    for (port = 0; port < MAX_PORTS; port++) {
+        int k;
+
+        for (k = 0; k < event->candidates[port].count; k++) {
+            const model_fragment *fragment =
+                &evb_model.fragments[event->candidates[port].items[k]];
+            long long answered = fragment_judged_hi(fragment);
+
+            if ((fragment->fate == FATE_SENT || fragment->fate == FATE_DISCARDED) &&
+                answered < latest) {
+                latest = answered;
+            }
+        }
+    }
+    if (event->sent && event->partial && event->sent_first - (long long)event->timeout < latest) {
+        latest = event->sent_first - (long long)event->timeout;
+    }
+    if (event->record_type && event->record_cycle >= 0 &&
+        event->record_cycle - (long long)event->timeout < latest) {
+        latest = event->record_cycle - (long long)event->timeout;
+    }
+    return latest;
+}
+
+/* An orphan of an accepted event is allowed only while the accept may not
+ * yet have opened the event, because it waited for admission or behind an
+ * accept that did */
+static void check_orphans(const model_event *event)
+{
+    long long latest;
+    int port;
+
+    if (event->data_driven || !event->has_accept) {
+        return;
+    }
+    latest = accept_open_hi(event);
+    for (port = 0; port < MAX_PORTS; port++) {
+        int k;
+
+        for (k = 0; k < event->candidates[port].count; k++) {
+            const model_fragment *fragment =
+                &evb_model.fragments[event->candidates[port].items[k]];
+
+            if (fragment->fate == FATE_ORPHAN && fragment_lookup_lo(fragment) >= latest) {
+                model_mismatch("port %d event %u: orphan record, but the event opened by cycle "
+                               "%lld, before the header's word 2 at cycle %lld",
+                               port, event->id, latest, fragment_lookup_lo(fragment));
+            }
+        }
+    }
+}
+
+/* A data-driven header of an event that is open is answered once the newest
+ * ID is set, or at the latest after ORPHAN_WAIT, and then joins without a
+ * retry, so its port cannot stay held until the timeout. A header of another
+ * class field may have been refused for its own class's space, and is left
+ * out. */
+static void check_held_header(const model_event *event, const model_fragment *fragment)
+{
+    long long answer;
+    long long joined = NEVER_CYCLE;
+    int cls = event->sent ? event->cls : event->record_cls;
+    int port;
+
+    if (!event->data_driven || !fragment->data_driven || fragment->word2_cycle < 0 ||
+        !fragment->class_expects_port || fragment->cls != cls) {
+        return;
+    }
+    answer = fragment->word2_cycle + OPEN_LATENCY + (long long)fragment->orphan_wait +
+             LOOKUP_LATENCY;
+
+    /* The event was open once another fragment had joined it */
+    for (port = 0; port < MAX_PORTS; port++) {
+        int k;
+
+        for (k = 0; k < event->candidates[port].count; k++) {
+            const model_fragment *member =
+                &evb_model.fragments[event->candidates[port].items[k]];
+
+            if ((member->fate == FATE_SENT || member->fate == FATE_DISCARDED) &&
+                fragment_judged_hi(member) < joined) {
+                joined = fragment_judged_hi(member);
+            }
+        }
+    }
+    if (joined > answer || event->close_lo <= answer + HELD_SLACK) {
+        return;
+    }
+    if (port_held(fragment->port, answer + 2, answer + HELD_SLACK)) {
+        model_mismatch("event %u: port %d held its header from cycle %lld past cycle %lld while "
+                       "the event was open, and the event timed out without it",
+                       event->id, fragment->port, fragment->word2_cycle, answer + HELD_SLACK);
+    }
 }
 
 /* A fragment that ended well before a timed-out event closed belongs in it */
@@ -444,6 +552,8 @@ static void check_inclusion(model_event *event)
                 model_mismatch("event %u timed out no earlier than cycle %lld, but the fragment "
                                "of port %d ended at cycle %lld and is missing",
                                event->id, event->close_lo, port, fragment->last_cycle);
+            } else {
+                check_held_header(event, fragment);
             }
             break;
         }
@@ -500,6 +610,7 @@ static void finish_event(model_event *event)
         }
         check_inclusion(event);
     }
+    check_orphans(event);
     event->finished = 1;
 }
 
@@ -565,6 +676,7 @@ int evb_model_finish(void)
         }
     }
 
+    model_check_window();
     for (index = 0; index < evb_model.event_count; index++) {
         if (!evb_model.events[index].finished) {
             finish_event(&evb_model.events[index]);
@@ -668,6 +780,10 @@ static void disposition_effect(int disposition, const model_fragment *fragment,
     case DISP_UNEXPECTED:
         effect[COUNT_DROPPED] = EFFECT_ALWAYS;
         break;
+    case DISP_OUT_OF_WINDOW:
+        effect[COUNT_DROPPED] = EFFECT_ALWAYS;
+        effect[COUNT_OUT_OF_WINDOW] = EFFECT_ALWAYS;
+        break;
     default:
         break;
     }
@@ -739,7 +855,7 @@ static void add_fragment(stat_table *table, const model_fragment *fragment)
         }
     }
     cls = fragment->cls;
-    for (bit = 1; bit <= DISP_UNEXPECTED; bit <<= 1) {
+    for (bit = 1; bit <= DISP_OUT_OF_WINDOW; bit <<= 1) {
         int effect[FRAGMENT_COUNTERS];
         int classes;
         int other;
@@ -783,6 +899,8 @@ static void add_fragment(stat_table *table, const model_fragment *fragment)
     add_range(&table->port[port][2], always[COUNT_FLAGGED], maybe[COUNT_FLAGGED]);
     add_range(&table->port[port][3], always[COUNT_FRAMING], maybe[COUNT_FRAMING]);
     add_range(&table->global[GLOBAL_TRUNCATED], always[COUNT_TRUNCATED], maybe[COUNT_TRUNCATED]);
+    add_range(&table->global[GLOBAL_OUT_OF_WINDOW], always[COUNT_OUT_OF_WINDOW],
+              maybe[COUNT_OUT_OF_WINDOW]);
     if (cls < 0) {
         return;
     }

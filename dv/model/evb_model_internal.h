@@ -38,6 +38,15 @@
 #define ID_HALF ((long long)1 << 31)
 #define ID_QUARTER ((long long)1 << 30)
 
+/* An accept moves the newest ID within this many cycles of its transfer */
+#define ACCEPT_LATENCY OPEN_LATENCY
+
+/* Largest ID_WINDOW that the specification supports */
+#define ID_WINDOW_MAX ((uint32_t)1 << 29)
+
+/* A port that has its answer takes words again within this many cycles */
+#define HELD_SLACK 256
+
 /* A class's watermark is cleared within this many cycles of the lookup of a
  * header or the processing of an accept that leaves it 2^30 behind */
 #define CLEAR_LATENCY (LOOKUP_LATENCY + NUM_CLASSES)
@@ -54,7 +63,8 @@ enum fragment_fate {
     FATE_OPEN,
     FATE_SENT,
     FATE_DISCARDED,
-    FATE_ORPHAN
+    FATE_ORPHAN,
+    FATE_OUT_OF_WINDOW
 };
 
 /* Dispositions for the statistics, one bit each */
@@ -69,7 +79,8 @@ enum disposition {
     DISP_LATE_CLOSE = 1 << 7,
     DISP_REFUSED = 1 << 8,
     DISP_UNEXPECTED = 1 << 9,
-    DISP_ANY = 0x3FF
+    DISP_OUT_OF_WINDOW = 1 << 10,
+    DISP_ANY = 0x7FF
 };
 
 /* Whether a port is expected by the class of an event */
@@ -113,6 +124,15 @@ typedef struct {
     int stat_epoch;
     int disposition;
     int orphan_required;
+    int out_of_window_required;
+
+    /* configuration at the transfer, for the header ID window */
+    int data_driven;
+    uint32_t id_window;
+    uint32_t orphan_wait;
+    int class_expects_port;
+    int class_single_port;
+    int window_checked;
 
     /* memory fault injected into the stored fragment */
     int fault_kind;
@@ -152,6 +172,7 @@ typedef struct {
     uint32_t handles_xoff;
     uint32_t handles_xon;
     uint32_t cam_xoff;
+    uint32_t id_window;
     uint32_t class_ctrl[NUM_CLASSES];
     uint32_t expected[NUM_CLASSES];
     uint32_t timeout[NUM_CLASSES];
@@ -262,7 +283,7 @@ typedef struct {
 
 #define STAT_PORT_COUNTERS 4
 #define STAT_CLASS_COUNTERS 8
-#define STAT_GLOBAL_COUNTERS 10
+#define STAT_GLOBAL_COUNTERS 11
 #define STAT_BUSY_COUNTERS 6
 
 typedef struct {
@@ -303,13 +324,28 @@ typedef struct {
     int newest_accept_valid[NUM_CLASSES];
     uint32_t newest_accept[NUM_CLASSES];
 
-    /* Newest ID that a header or accept of the run has carried, unwrapped,
-     * and every such ID in arrival order */
+    /* Reference for unwrapping IDs: the newest ID of the run as the block
+     * would move it, with the jump candidate that a far header leaves */
     int seen_valid;
     long long seen_newest;
+    int jump_valid;
+    long long jump_seq;
+    int jump_port;
+
+    /* Accepts of every run, and the IDs certain to have moved the newest ID,
+     * which the finish rebuilds */
+    seen_id *accepts;
+    int accept_count;
+    int accept_capacity;
     seen_id *seen;
     int seen_count;
     int seen_capacity;
+
+    /* Earliest cycle in which each run can have set its newest ID, and the
+     * first fragment of the current run */
+    int run_fragment_start;
+    long long *run_first_set;
+    int run_capacity;
 
     /* input timing from the testbench */
     long long pending_word2[MAX_PORTS];
@@ -382,12 +418,17 @@ int id_newer_or_equal(uint32_t a, uint32_t b);
 int bit_count(uint32_t value);
 uint32_t crc32_words(const uint32_t *words, int count);
 long long model_unwrap(uint32_t id);
-void model_note_seen(long long seq, long long cycle);
+void model_note_accept(long long seq, long long cycle);
+void model_note_header(const model_fragment *fragment);
 long long model_newest_seen_by(int run, long long cycle);
+long long model_run_first_set(int run);
+long long fragment_judged_hi(const model_fragment *fragment);
+int window_confirms(long long candidate_seq, int candidate_port, const model_fragment *header);
 int model_find_event(int run, long long seq);
 int model_get_event(int run, long long seq);
 int model_find_event_id(int run, uint32_t id);
 int event_closed_class(const model_event *event);
+int first_filed(const model_event *event, int port);
 int class_lossless(const model_config *config, int cls);
 int class_id_ordered(const model_config *config, int cls);
 int class_policy(const model_config *config, int cls);
@@ -418,7 +459,9 @@ int model_match_record(int index);
 /* evb_model_finish.c */
 void model_compute_stats(void);
 int port_stalled(int port, long long first, long long last);
+int port_held(int port, long long first, long long last);
 void model_mark_lookups(void);
 void model_settle_out_of_order(void);
+void model_check_window(void);
 
 #endif

@@ -69,11 +69,11 @@ int model_check_identity(int index, int cls, uint32_t bcid, const char *what)
     for (port = 0; port < MAX_PORTS; port++) {
         const model_fragment *first;
 
-        if (!event->candidates[port].count) {
+        if (first_filed(event, port) < 0) {
             continue;
         }
         any = 1;
-        first = &evb_model.fragments[event->candidates[port].items[0]];
+        first = &evb_model.fragments[first_filed(event, port)];
         if (first->cls == cls && first->bcid == bcid) {
             event->identity_pending = 0;
             return 0;
@@ -221,16 +221,17 @@ static int pick_fragment(model_event *event, int port, int cls, const uint32_t *
         if (!compare_fragment(fragment, header, payload, event_bcid, event->id, 0)) {
             fragment->sent_stored = (int)((header[1] >> 16) & 0x1FFF);
             if (k != first_open) {
-                if (event->data_driven) {
-                    model_mismatch("event %u port %d: the block sent a later fragment of the port, "
-                                   "not the first",
-                                   event->id, port);
-                } else {
-                    int j;
+                int j;
 
-                    /* Earlier fragments can only have been orphans */
-                    for (j = first_open; j < k; j++) {
-                        evb_model.fragments[list->items[j]].orphan_required = 1;
+                /* Earlier fragments can only have been orphans, or out of window in
+                 * data-driven mode */
+                for (j = first_open; j < k; j++) {
+                    model_fragment *earlier = &evb_model.fragments[list->items[j]];
+
+                    if (earlier->data_driven) {
+                        earlier->out_of_window_required = 1;
+                    } else {
+                        earlier->orphan_required = 1;
                     }
                 }
             }
@@ -602,7 +603,9 @@ int model_match_record(int record_index)
         return 0;
     }
 
-    if (type == 4) {
+    /* Orphan and out-of-window records name a header of one port. Whether
+     * its timing allowed the drop is checked at the finish. */
+    if (type == 4 || type == 6) {
         int k;
 
         index = model_find_event_id(evb_model.run, id);
@@ -610,23 +613,25 @@ int model_match_record(int record_index)
             return 0;
         }
         event = &evb_model.events[index];
-        if (event->data_driven) {
-            model_mismatch("orphan record for event %u in data-driven mode", id);
+        for (k = 0; k < event->candidates[port].count; k++) {
+            model_fragment *fragment = &evb_model.fragments[event->candidates[port].items[k]];
+
+            if (fragment->fate != FATE_OPEN || fragment->cls != cls || fragment->bcid != bcid ||
+                fragment->data_driven != (type == 6)) {
+                continue;
+            }
+            fragment->fate = type == 4 ? FATE_ORPHAN : FATE_OUT_OF_WINDOW;
             record->matched = 1;
             return 1;
         }
         for (k = 0; k < event->candidates[port].count; k++) {
-            model_fragment *fragment = &evb_model.fragments[event->candidates[port].items[k]];
+            const model_fragment *fragment =
+                &evb_model.fragments[event->candidates[port].items[k]];
 
-            if (fragment->fate == FATE_OPEN && fragment->cls == cls && fragment->bcid == bcid) {
-                /* A header after its own accept joins the event or is late */
-                if (event->has_accept && event->lossless &&
-                    event->accept_cycle + CLOSE_MARGIN < fragment->first_cycle) {
-                    model_mismatch("port %d event %u: orphan record, but the accept came at "
-                                   "cycle %lld, before the fragment at cycle %lld",
-                                   port, id, event->accept_cycle, fragment->first_cycle);
-                }
-                fragment->fate = FATE_ORPHAN;
+            if (fragment->fate == FATE_OPEN && fragment->data_driven != (type == 6)) {
+                model_mismatch("%s record for port %d event %u in %s mode",
+                               type == 4 ? "orphan" : "out-of-window", port, id,
+                               fragment->data_driven ? "data-driven" : "trigger-driven");
                 record->matched = 1;
                 return 1;
             }
@@ -728,7 +733,7 @@ int evb_model_error_record(int w0, int w1, int w2, int w3)
     evb_model.stats_dirty = 1;
 
     /* Layout of the record */
-    if (type < 1 || type > 5) {
+    if (type < 1 || type > 6) {
         model_mismatch("error record of type %d", type);
         return 1;
     }
@@ -738,7 +743,7 @@ int evb_model_error_record(int w0, int w1, int w2, int w3)
     if (word2 & 0xF000u) {
         model_mismatch("error record word 2 is 0x%08X", word2);
     }
-    if (type != 4 && (word0 & 0xF00u)) {
+    if (type != 4 && type != 6 && (word0 & 0xF00u)) {
         model_mismatch("error record of type %d names port %u", type, (word0 >> 8) & 0xF);
     }
     if (type > 2 && (word0 >> 16)) {

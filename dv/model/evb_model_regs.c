@@ -21,7 +21,7 @@
 #define REG_ERR_POP 0x028
 #define REG_ERR_HEAD 0x030
 #define REG_SHADOW_FIRST 0x100
-#define REG_SHADOW_LAST 0x12C
+#define REG_SHADOW_LAST 0x130
 #define REG_CLASS_BASE 0x200
 #define CLASS_STRIDE 0x20
 #define REG_PORT_STAT_BASE 0x400
@@ -135,6 +135,9 @@ static uint32_t *shadow_field(model_config *config, uint32_t addr, uint32_t *mas
     case 0x12C:
         *mask = width_mask(FULL_BUILD_CAM);
         return &config->cam_xoff;
+    case 0x130:
+        *mask = 0x7FFFFFFF;
+        return &config->id_window;
     default:
         return NULL;
     }
@@ -205,6 +208,7 @@ void model_registers_reset(void)
     config->handles_xoff = (uint32_t)evb_model.num_handles / 8;
     config->handles_xon = (uint32_t)evb_model.num_handles / 4;
     config->cam_xoff = (uint32_t)evb_model.num_cam - 1;
+    config->id_window = 65536;
     for (cls = 0; cls < NUM_CLASSES; cls++) {
         config->class_ctrl[cls] = 0x15;
         config->expected[cls] = evb_model.port_mask;

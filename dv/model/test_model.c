@@ -185,6 +185,16 @@ static void restart(void)
     cycle = 100;
 }
 
+/* Steps of an eighth of the ID space need the widest header ID window */
+#define REG_ID_WINDOW 0x130
+#define WIDEST_WINDOW 0x20000000
+
+static void restart_wide(void)
+{
+    restart();
+    write_reg(REG_ID_WINDOW, WIDEST_WINDOW);
+}
+
 static int read_ok(int addr, int want)
 {
     int value;
@@ -458,15 +468,26 @@ static void test_trigger(void)
     expect("orphan record is allowed", evb_model_error_record(0x104 | 0x10, 200, 3, 60) == 0);
     expect("record time going back is reported", evb_model_error_record(0x5, 1, 1, 10) != 0);
 
-    /* A fragment well after its accept is no orphan */
+    /* A fragment after the other ports joined its event is no orphan */
     restart();
     write_reg(0x104, 0);
-    evb_model_accept(400LL | (3LL << 32), cycle);
+    write_reg(0x208, 600);
+    evb_model_accept(400LL | (7LL << 32), cycle);
+    cycle += 20;
+    build_full(parts, list, 400, 6);
+    for (port = 0; port < NUM_PORTS - 1; port++) {
+        send(port, &parts[port]);
+    }
     cycle += 200;
-    make_fragment(&extra, 0, 400, 3, 4, 1);
-    send(2, &extra);
-    expect("orphan record after the accept is reported",
-           evb_model_error_record(0x204, 400, 3, 70) != 0);
+    send(3, &parts[3]);
+    expect("orphan record of a late header is taken",
+           evb_model_error_record(0x304, 400, 7, (int)cycle) == 0);
+    cycle += 600;
+    list[3] = NULL;
+    encode_event(&out, 0, 0, 400, 7, list, 0xF, 1, 32);
+    emit(0, &out);
+    evb_model_error_record((0x8 << 16) | 0x2, 400, (0x7 << 16) | 7, (int)cycle);
+    expect("orphan record after its event opened is reported", evb_model_finish() != 0);
     restart();
     write_reg(0x104, 0);
     evb_model_accept(word, cycle);
@@ -938,13 +959,15 @@ static void test_out_of_order(void)
     expect("out-of-order open sent after the newer event is reported",
            emit_pair(20, NULL, &extra, 1) != 0);
 
-    /* Steps of a quarter of the ID space towards the wrap open in order */
+    /* Steps of an eighth of the ID space towards the wrap open in order */
     {
-        static const uint32_t ids[] = {0x40000000u, 0x80000000u, 0xC0000000u, 0xFFFFFFFEu,
-                                       0xFFFFFFFFu, 0u, 1u};
+        static const uint32_t ids[] = {0x40000000u, 0x60000000u, 0x80000000u, 0xA0000000u,
+                                       0xC0000000u, 0xE0000000u, 0xFFFFFFFEu, 0xFFFFFFFFu,
+                                       0u,          1u};
         size_t n;
 
         order_setup(0x17, 600);
+        write_reg(REG_ID_WINDOW, WIDEST_WINDOW);
         bad = 0;
         for (n = 0; n < sizeof ids / sizeof ids[0]; n++) {
             make_fragment(&newest[0], 0, ids[n], 7, 3, 5);
@@ -957,9 +980,10 @@ static void test_out_of_order(void)
         expect("events across the wrap are allowed", bad == 0 && evb_model_finish() == 0);
         expect("OUT_OF_ORDER_OPENS is 0 across the wrap", stat_is(0x5A0, 0));
 
-        /* The watermark after the steps is 0xC0000000, so 0xFFFFFFFE is not late */
+        /* The watermark after the steps is 0xE0000000, so 0xFFFFFFFE is not late */
         order_setup(0x17, 600);
-        for (n = 0; n < 3; n++) {
+        write_reg(REG_ID_WINDOW, WIDEST_WINDOW);
+        for (n = 0; n < 6; n++) {
             make_fragment(&newest[0], 0, ids[n], 7, 3, 5);
             make_fragment(&newest[1], 0, ids[n], 7, 2, 6);
             send_timed(0, &newest[0]);
@@ -967,7 +991,7 @@ static void test_out_of_order(void)
             emit_pair(ids[n], &newest[0], &newest[1], 0);
             cycle += 100;
         }
-        make_fragment(&newest[0], 0, ids[3], 7, 3, 5);
+        make_fragment(&newest[0], 0, ids[6], 7, 3, 5);
         send_timed(0, &newest[0]);
         cycle += 100;
         expect("event 0xFFFFFFFE dropped after the steps is reported", evb_model_finish() != 0);
@@ -1204,31 +1228,35 @@ static void send_only(int cls, uint32_t id, uint32_t length)
     cycle += 400;
 }
 
-/* IDs that come round again after the 2^32 IDs wrap */
+/* IDs that come round again after the 2^32 IDs wrap, in steps of the widest window */
+#define WRAP_STEPS 7
+
 static void test_id_wrap(void)
 {
-    static const uint32_t steps[3] = {0x40000000u, 0x80000000u, 0xC0000000u};
+    static const uint32_t steps[WRAP_STEPS] = {0x20000000u, 0x40000000u, 0x60000000u,
+                                               0x80000000u, 0xA0000000u, 0xC0000000u,
+                                               0xE0000000u};
     const uint32_t first = 0x123u;
     long long word;
     int bad;
     int k;
 
     /* The returning ID opens a new event and is checked in full */
-    restart();
+    restart_wide();
     bad = send_and_emit(0, 0, first, 12);
-    for (k = 0; k < 3; k++) {
+    for (k = 0; k < WRAP_STEPS; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     bad |= send_and_emit(0, 0, first, 20);
     expect("returning ID after the wrap is a new event", bad == 0);
     expect("finish after the wrap has no mismatch", evb_model_finish() == 0);
-    expect("EVENTS_SENT of class 0 is 5", read_ok(0x504, 5));
+    expect("EVENTS_SENT of class 0 counts every step", read_ok(0x504, WRAP_STEPS + 2));
     expect("LATE_FRAGS of class 0 is 0 after the wrap", read_ok(0x510, 0));
 
     /* The same event with a changed payload is refused */
-    restart();
+    restart_wide();
     bad = send_and_emit(0, 0, first, 12);
-    for (k = 0; k < 3; k++) {
+    for (k = 0; k < WRAP_STEPS; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     send_only(0, first, 20);
@@ -1239,26 +1267,26 @@ static void test_id_wrap(void)
     expect("corrupted returning event is reported", emit((int)(first % 4), &out) != 0);
 
     /* Dropping the returning event as late is reported */
-    restart();
+    restart_wide();
     bad = send_and_emit(0, 0, first, 12);
-    for (k = 0; k < 3; k++) {
+    for (k = 0; k < WRAP_STEPS; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     send_only(0, first, 20);
     expect("returning ID dropped as late is reported", bad == 0 && evb_model_finish() != 0);
 
     /* An ID of an idle class returns with another class field */
-    restart();
+    restart_wide();
     bad = send_and_emit(1, 1, first, 8);
-    for (k = 0; k < 3; k++) {
+    for (k = 0; k < WRAP_STEPS; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     bad |= send_and_emit(0, 0, first, 10);
     expect("ID of an idle class returns in another class", bad == 0);
     expect("finish after the idle class has no mismatch", evb_model_finish() == 0);
-    restart();
+    restart_wide();
     bad = send_and_emit(1, 1, first, 8);
-    for (k = 0; k < 3; k++) {
+    for (k = 0; k < WRAP_STEPS; k++) {
         bad |= send_and_emit(0, 0, first + steps[k], 6);
     }
     send_only(0, first, 10);
@@ -1266,18 +1294,19 @@ static void test_id_wrap(void)
            bad == 0 && evb_model_finish() != 0);
 
     /* A class's watermark comes round past the ID before another class reuses it */
-    restart();
+    restart_wide();
     bad = 0;
-    for (k = 0; k < 4; k++) {
+    for (k = 0; k <= WRAP_STEPS; k++) {
         bad |= send_and_emit(1, 1, first + (k ? steps[k - 1] : 0), 6);
     }
+    bad |= send_and_emit(1, 1, first + 0xF0000000u, 6);
     bad |= send_and_emit(1, 1, first + 1, 6);
     bad |= send_and_emit(0, 0, first, 10);
     expect("ID reused by another class after a watermark came round", bad == 0);
     expect("finish after the watermark came round has no mismatch", evb_model_finish() == 0);
 
     /* A recently closed event still makes its ID late, under its own class */
-    restart();
+    restart_wide();
     bad = send_and_emit(1, 1, first, 8);
     bad |= send_and_emit(1, 1, first + 1, 8);
     make_fragment(&extra, 0, first, 5, 4, 3);
@@ -1290,7 +1319,7 @@ static void test_id_wrap(void)
     expect("FRAGS_DROPPED of port 0 is 1", read_ok(0x404, 1));
 
     /* The same late header sent as a new event is reported */
-    restart();
+    restart_wide();
     bad = send_and_emit(1, 1, first, 8);
     bad |= send_and_emit(1, 1, first + 1, 8);
     make_fragment(&extra, 0, first, 5, 4, 3);
@@ -1304,11 +1333,11 @@ static void test_id_wrap(void)
     expect("late header sent again is reported", bad != 0 || emit((int)(first % 4), &out) != 0);
 
     /* Trigger-driven: the accept of a returning ID opens it */
-    restart();
+    restart_wide();
     write_reg(0x104, 0);
     bad = 0;
-    for (k = 0; k < 5; k++) {
-        uint32_t id = k == 0 || k == 4 ? first : first + steps[k - 1];
+    for (k = 0; k <= WRAP_STEPS + 1; k++) {
+        uint32_t id = k == 0 || k == WRAP_STEPS + 1 ? first : first + steps[k - 1];
 
         word = (long long)id | (5LL << 32);
         evb_model_accept(word, cycle);
@@ -1317,10 +1346,10 @@ static void test_id_wrap(void)
     }
     expect("accept of a returning ID opens its event", bad == 0 && evb_model_finish() == 0);
     expect("ACCEPTS_REJECTED of class 0 is 0 after the wrap", read_ok(0x51C, 0));
-    restart();
+    restart_wide();
     write_reg(0x104, 0);
     bad = 0;
-    for (k = 0; k < 4; k++) {
+    for (k = 0; k <= WRAP_STEPS; k++) {
         uint32_t id = k == 0 ? first : first + steps[k - 1];
 
         word = (long long)id | (5LL << 32);
@@ -1334,7 +1363,7 @@ static void test_id_wrap(void)
     expect("rejection of a returning accept is reported", bad != 0 || evb_model_finish() != 0);
 
     /* An accept of an open or remembered event is rejected, whatever its class */
-    restart();
+    restart_wide();
     write_reg(0x104, 0);
     evb_model_accept(0x300LL | (5LL << 32), cycle);
     cycle += 20;
@@ -1348,7 +1377,7 @@ static void test_id_wrap(void)
     expect("accepts of an open and a remembered ID are rejected",
            bad == 0 && evb_model_finish() == 0);
     expect("ACCEPTS_REJECTED of class 1 is 1", read_ok(0x53C, 1));
-    restart();
+    restart_wide();
     write_reg(0x104, 0);
     evb_model_accept(0x300LL | (5LL << 32), cycle);
     cycle += 20;
@@ -1357,6 +1386,400 @@ static void test_id_wrap(void)
     bad = send_and_emit(0, 0, 0x300, 4);
     expect("accept of an open ID without its rejection is reported",
            bad == 0 && evb_model_finish() != 0);
+}
+
+/* Header ID window */
+
+#define WINDOW 1000
+#define WINDOW_TIMEOUT 600
+#define RECORD_OUT_OF_WINDOW 6
+#define REG_STATUS 0x008
+#define STAT_OUT_OF_WINDOW 0x5A8
+
+static fragment window_parts[NUM_PORTS];
+
+/* Send the fragments of one event on the ports of a mask, with word 2 reported */
+static void window_send(uint32_t id, uint32_t ports, int cls)
+{
+    int port;
+
+    for (port = 0; port < NUM_PORTS; port++) {
+        if ((ports >> port) & 1) {
+            make_fragment(&window_parts[port], cls, id, 7, 4 + (uint32_t)port,
+                          id * 16 + (uint32_t)port);
+            send_timed(port, &window_parts[port]);
+        }
+    }
+}
+
+/* Emit the event of the ports of a mask, partial with its timeout record when
+ * an expected port is missing */
+static int window_emit(uint32_t id, uint32_t ports, uint32_t expected, int cls)
+{
+    const fragment *list[NUM_PORTS] = {NULL, NULL, NULL, NULL};
+    int partial = (ports & expected) != expected;
+    int bad;
+    int port;
+
+    for (port = 0; port < NUM_PORTS; port++) {
+        if ((ports >> port) & 1) {
+            list[port] = &window_parts[port];
+        }
+    }
+    if (partial) {
+        cycle += WINDOW_TIMEOUT + 100;
+    }
+    encode_event(&out, (int)(id % 4), cls, id, 7, list, expected, partial, 32);
+    bad = emit((int)(id % 4), &out);
+    if (partial) {
+        evb_model_record_cycle(cycle);
+        bad |= evb_model_error_record((int)(((expected & ~ports) << 16) | (uint32_t)(cls << 4) |
+                                            2u),
+                                      (int)id, (int)((ports << 16) | 7u), (int)cycle);
+    }
+    cycle += 50;
+    return bad;
+}
+
+static int window_record(int port, int cls, uint32_t id)
+{
+    evb_model_record_cycle(cycle);
+    return evb_model_error_record(RECORD_OUT_OF_WINDOW | (cls << 4) | (port << 8), (int)id, 7,
+                                  (int)cycle);
+}
+
+/* Reset, set the window, and build a first event on every port */
+static int window_start(uint32_t window, uint32_t first)
+{
+    restart();
+    write_reg(REG_ID_WINDOW, (int)window);
+    write_reg(0x208, WINDOW_TIMEOUT);
+    window_send(first, 0xF, 0);
+    cycle += 40;
+    return window_emit(first, 0xF, 0xF, 0);
+}
+
+static int finish_clean(void)
+{
+    return evb_model_finish() == 0;
+}
+
+static void test_window_basic(void)
+{
+    const uint32_t first = 100;
+    const uint32_t far = first + WINDOW + 50;
+    int bad;
+
+    /* A header more than ID_WINDOW ahead is dropped with a record */
+    bad = window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    bad |= window_record(0, 0, far);
+    expect("out-of-window header with its record is allowed", bad == 0 && finish_clean());
+    expect("OUT_OF_WINDOW_FRAGS is 1", stat_is(STAT_OUT_OF_WINDOW, 1));
+    expect("FRAGS_DROPPED of port 0 is 1", stat_is(0x404, 1));
+    expect("OUT_OF_WINDOW_FRAGS of 0 is reported", evb_model_check_read(STAT_OUT_OF_WINDOW, 0) != 0);
+    window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    expect("out-of-window header without its record is reported", evb_model_finish() != 0);
+
+    /* The same ID from another port confirms the candidate and opens the event */
+    bad = window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    bad |= window_record(0, 0, far);
+    window_send(far, 0xE, 0);
+    bad |= window_emit(far, 0xE, 0xF, 0);
+    expect("confirmed jump opens its event without the first port",
+           bad == 0 && finish_clean());
+    expect("OUT_OF_WINDOW_FRAGS is 1 after a confirmed jump", stat_is(STAT_OUT_OF_WINDOW, 1));
+    expect("FRAGS_ACCEPTED of port 1 is 2", stat_is(0x410, 2));
+    window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    window_record(0, 0, far);
+    window_send(far, 0x2, 0);
+    expect("out-of-window record for the confirming header is reported",
+           window_record(1, 0, far) != 0 || evb_model_finish() != 0);
+
+    /* The same ID again from the same port does not confirm */
+    bad = window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    bad |= window_record(0, 0, far);
+    window_send(far, 0x1, 0);
+    bad |= window_record(0, 0, far);
+    expect("repeated far header from one port is out of window twice",
+           bad == 0 && finish_clean());
+    expect("OUT_OF_WINDOW_FRAGS is 2", stat_is(STAT_OUT_OF_WINDOW, 2));
+    window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    window_record(0, 0, far);
+    window_send(far, 0x1, 0);
+    expect("repeated far header accepted from the same port is reported",
+           evb_model_finish() != 0);
+
+    /* A newer ID within the window of the candidate confirms it from another port */
+    bad = window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    bad |= window_record(0, 0, far);
+    window_send(far + 5, 0x2, 0);
+    window_send(far + 5, 0xD, 0);
+    bad |= window_emit(far + 5, 0xF, 0xF, 0);
+    expect("newer header within the window of the candidate confirms it",
+           bad == 0 && finish_clean());
+    window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    window_record(0, 0, far);
+    window_send(far + WINDOW + 5, 0x2, 0);
+    expect("header beyond the window of the candidate without a record is reported",
+           evb_model_finish() != 0);
+
+    /* A class that expects one port confirms its own jump from that port */
+    bad = window_start(WINDOW, first);
+    write_reg(0x224, 0x1);
+    window_send(far, 0x1, 1);
+    bad |= window_record(0, 1, far);
+    window_send(far + 1, 0x1, 1);
+    bad |= window_emit(far + 1, 0x1, 0x1, 1);
+    expect("single-port class confirms its own jump", bad == 0 && finish_clean());
+    window_start(WINDOW, first);
+    window_send(far, 0x1, 0);
+    window_record(0, 0, far);
+    window_send(far + 1, 0x1, 0);
+    expect("own jump of a class of several ports without a record is reported",
+           evb_model_finish() != 0);
+}
+
+static void test_window_edges(void)
+{
+    const uint32_t high = 0xFFFFFF00u;
+    int bad;
+
+    /* The window reaches across the 2^32 wrap */
+    bad = window_start(WINDOW, high);
+    window_send(high + 0x110, 0xF, 0);
+    bad |= window_emit(high + 0x110, 0xF, 0xF, 0);
+    window_send(high + 0x110 + WINDOW + 1, 0x4, 0);
+    bad |= window_record(2, 0, high + 0x110 + WINDOW + 1);
+    expect("window across the wrap takes the near ID and drops the far one",
+           bad == 0 && finish_clean());
+    window_start(WINDOW, high);
+    window_send(high + 0x110, 0x1, 0);
+    expect("near ID across the wrap with a record is reported",
+           window_record(0, 0, high + 0x110) != 0 || evb_model_finish() != 0);
+
+    /* Window of one ID */
+    bad = window_start(1, 100);
+    window_send(101, 0xF, 0);
+    bad |= window_emit(101, 0xF, 0xF, 0);
+    window_send(103, 0x1, 0);
+    bad |= window_record(0, 0, 103);
+    expect("window of 1 takes the next ID and drops a step of 2", bad == 0 && finish_clean());
+    window_start(1, 100);
+    window_send(103, 0x1, 0);
+    expect("step of 2 without a record under a window of 1 is reported",
+           evb_model_finish() != 0);
+
+    /* Widest window, and the limit of 2^30 that no candidate passes */
+    bad = window_start(WIDEST_WINDOW, 100);
+    window_send(100 + WIDEST_WINDOW, 0xF, 0);
+    bad |= window_emit(100 + WIDEST_WINDOW, 0xF, 0xF, 0);
+    window_send(100 + 3 * WIDEST_WINDOW + 10, 0x1, 0);
+    bad |= window_record(0, 0, 100 + 3 * WIDEST_WINDOW + 10);
+    window_send(100 + 3 * WIDEST_WINDOW + 10, 0x2, 0);
+    bad |= window_record(1, 0, 100 + 3 * WIDEST_WINDOW + 10);
+    expect("widest window takes a step of 2^29 and drops two far headers",
+           bad == 0 && finish_clean());
+    expect("OUT_OF_WINDOW_FRAGS is 2 past 2^30", stat_is(STAT_OUT_OF_WINDOW, 2));
+    window_start(WIDEST_WINDOW, 100);
+    window_send(100 + WIDEST_WINDOW, 0x1, 0);
+    window_send(100 + 3 * WIDEST_WINDOW + 10, 0x1, 0);
+    window_record(0, 0, 100 + 3 * WIDEST_WINDOW + 10);
+    window_send(100 + 3 * WIDEST_WINDOW + 10, 0x2, 0);
+    expect("far header past 2^30 that confirms without a record is reported",
+           evb_model_finish() != 0);
+
+    /* Register range */
+    restart();
+    expect("ID_WINDOW resets to 65536", read_ok(REG_ID_WINDOW, 65536));
+    write_reg(REG_ID_WINDOW, WIDEST_WINDOW);
+    expect("ID_WINDOW of 2^29 is valid", evb_model_check_read(REG_STATUS, 0x1) == 0);
+    write_reg(REG_ID_WINDOW, WIDEST_WINDOW + 1);
+    expect("ID_WINDOW above 2^29 sets CFG_INVALID", evb_model_check_read(REG_STATUS, 0x3) == 0 &&
+                                                       evb_model_check_read(REG_STATUS, 0x1) != 0);
+    write_reg(REG_ID_WINDOW, 0);
+    expect("ID_WINDOW of 0 sets CFG_INVALID", evb_model_check_read(REG_STATUS, 0x3) == 0);
+    write_reg(REG_ID_WINDOW, -1);
+    expect("ID_WINDOW keeps bits 30:0", read_ok(REG_ID_WINDOW, 0x7FFFFFFF));
+}
+
+static void test_window_start(void)
+{
+    long long word2;
+    long long deadline;
+    int bad;
+
+    /* Two ports agree at the run start, and no header of the start is out of window */
+    restart();
+    write_reg(0x208, WINDOW_TIMEOUT);
+    window_send(5000, 0x1, 0);
+    cycle += 100;
+    window_send(5000, 0xE, 0);
+    bad = window_emit(5000, 0xF, 0xF, 0);
+    expect("two ports agree at the run start", bad == 0 && finish_clean());
+    restart();
+    write_reg(0x208, WINDOW_TIMEOUT);
+    window_send(5000, 0x1, 0);
+    expect("out-of-window record for a header waiting for agreement is reported",
+           window_record(0, 0, 5000) != 0 || evb_model_finish() != 0);
+
+    /* The open waits for the agreeing header */
+    restart();
+    write_reg(0x208, WINDOW_TIMEOUT);
+    window_send(5000, 0x1, 0);
+    cycle += 300;
+    word2 = cycle + 2;
+    window_send(5000, 0x2, 0);
+    deadline = evb_model_event_deadline(5000, 0);
+    expect("event waits for the agreeing port before its timer starts",
+           deadline == word2 + WINDOW_TIMEOUT);
+
+    /* One expected port starts after ORPHAN_WAIT */
+    restart();
+    write_reg(REG_ID_WINDOW, WINDOW);
+    write_reg(0x204, 0x1);
+    write_reg(0x208, WINDOW_TIMEOUT);
+    word2 = cycle + 2;
+    evb_model_port_stall(0, word2 + 1, word2 + 1024);
+    window_send(7000, 0x1, 0);
+    deadline = evb_model_event_deadline(7000, 0);
+    expect("one-port start opens no earlier than ORPHAN_WAIT after its header",
+           deadline == word2 + 1024 + WINDOW_TIMEOUT);
+    cycle += 1100;
+    bad = window_emit(7000, 0x1, 0x1, 0);
+    window_send(7000 + WINDOW + 10, 0x1, 0);
+    bad |= window_record(0, 0, 7000 + WINDOW + 10);
+    expect("one-port start sets the newest ID for the next header", bad == 0 && finish_clean());
+
+    /* An accept of trigger-driven mode sets the newest ID */
+    restart();
+    write_reg(REG_ID_WINDOW, WINDOW);
+    write_reg(0x104, 0);
+    evb_model_accept(1000LL | (7LL << 32), cycle);
+    cycle += 20;
+    window_send(1000, 0xF, 0);
+    bad = window_emit(1000, 0xF, 0xF, 0);
+    write_reg(0x104, 1);
+    window_send(1000 + WINDOW + 10, 0x1, 0);
+    bad |= window_record(0, 0, 1000 + WINDOW + 10);
+    expect("accept of trigger-driven mode sets the newest ID", bad == 0 && finish_clean());
+    restart();
+    write_reg(REG_ID_WINDOW, WINDOW);
+    write_reg(0x104, 0);
+    evb_model_accept(1000LL | (7LL << 32), cycle);
+    cycle += 20;
+    window_send(1000, 0xF, 0);
+    window_emit(1000, 0xF, 0xF, 0);
+    write_reg(0x104, 1);
+    window_send(1000 + WINDOW + 10, 0x1, 0);
+    expect("far header after an accept without a record is reported", evb_model_finish() != 0);
+
+    /* An accept of data-driven mode moves nothing */
+    restart();
+    write_reg(REG_ID_WINDOW, WINDOW);
+    evb_model_accept(1000LL | (7LL << 32), cycle);
+    cycle += 20;
+    window_send(1000 + WINDOW + 10, 0x1, 0);
+    expect("accept of data-driven mode leaves the first header waiting",
+           window_record(0, 0, 1000 + WINDOW + 10) != 0 || evb_model_finish() != 0);
+
+    /* A far orphan of trigger-driven mode moves nothing */
+    restart();
+    write_reg(REG_ID_WINDOW, WINDOW);
+    write_reg(0x104, 0);
+    evb_model_accept(1000LL | (7LL << 32), cycle);
+    cycle += 20;
+    window_send(1000, 0xF, 0);
+    bad = window_emit(1000, 0xF, 0xF, 0);
+    window_send(1000 + 2 * WINDOW, 0x1, 0);
+    cycle += 1100;
+    evb_model_record_cycle(cycle);
+    bad |= evb_model_error_record(0x4, 1000 + 2 * WINDOW, 7, (int)cycle);
+    write_reg(0x104, 1);
+    window_send(1000 + 2 * WINDOW + 1, 0x2, 0);
+    bad |= window_record(1, 0, 1000 + 2 * WINDOW + 1);
+    expect("far orphan of trigger-driven mode leaves the newest ID", bad == 0 && finish_clean());
+    restart();
+    write_reg(REG_ID_WINDOW, WINDOW);
+    write_reg(0x104, 0);
+    evb_model_accept(1000LL | (7LL << 32), cycle);
+    cycle += 20;
+    window_send(1000, 0xF, 0);
+    window_emit(1000, 0xF, 0xF, 0);
+    window_send(1000 + 2 * WINDOW, 0x1, 0);
+    cycle += 1100;
+    evb_model_record_cycle(cycle);
+    evb_model_error_record(0x4, 1000 + 2 * WINDOW, 7, (int)cycle);
+    write_reg(0x104, 1);
+    window_send(1000 + 2 * WINDOW + 1, 0x2, 0);
+    expect("header next to a far orphan taken as in window is reported",
+           evb_model_finish() != 0);
+}
+
+/* A header of an open event joins it, so its port is not held until the timeout */
+static int held_header_case(int held)
+{
+    const long long timeout = 5000;
+    long long word2;
+    int bad;
+
+    restart();
+    write_reg(0x208, (int)timeout);
+    window_send(100, 0x3, 0);
+    word2 = cycle + 2;
+    make_fragment(&window_parts[2], 0, 100, 7, 6, 100 * 16 + 2);
+    evb_model_fragment_header(2, word2);
+    if (held) {
+        evb_model_port_stall(2, word2 + 1, word2 + timeout + 50);
+    }
+    evb_model_fragment_words(2, window_parts[2].words, window_parts[2].count, cycle,
+                             word2 + timeout + 100);
+    cycle = word2 + timeout + 200;
+    bad = window_emit(100, 0x3, 0xF, 0);
+    return bad == 0 && finish_clean();
+}
+
+/* An accept that waits for admission opens its event after a header's orphan wait */
+static void test_late_accept(void)
+{
+    int bad;
+
+    expect("header of an open event that ends after the timeout is allowed",
+           held_header_case(0));
+    expect("header of an open event held until the timeout is reported", !held_header_case(1));
+
+    restart();
+    write_reg(0x104, 0);
+    write_reg(0x208, WINDOW_TIMEOUT);
+    evb_model_accept(400LL | (7LL << 32), cycle);
+    window_send(400, 0x8, 0);
+    cycle += 1100;
+    evb_model_record_cycle(cycle);
+    bad = evb_model_error_record(0x304, 400, 7, (int)cycle);
+    window_send(400, 0x7, 0);
+    bad |= window_emit(400, 0x7, 0xF, 0);
+    expect("orphan of an accept that opened late, and its partial event, are allowed",
+           bad == 0 && finish_clean());
+    expect("ORPHAN_FRAGS of class 0 is 1", stat_is(0x514, 1));
+
+    restart();
+    write_reg(0x104, 0);
+    write_reg(0x208, WINDOW_TIMEOUT);
+    evb_model_accept(400LL | (7LL << 32), cycle);
+    window_send(400, 0x7, 0);
+    cycle += 200;
+    window_send(400, 0x8, 0);
+    evb_model_record_cycle(cycle);
+    evb_model_error_record(0x304, 400, 7, (int)cycle);
+    window_emit(400, 0x7, 0xF, 0);
+    expect("orphan of a header after the event opened is reported", evb_model_finish() != 0);
 }
 
 /* Many events with link errors, repeats and truncation, all in order */
@@ -1456,6 +1879,10 @@ int main(void)
     test_out_of_order();
     test_memory_faults();
     test_id_wrap();
+    test_window_basic();
+    test_window_edges();
+    test_window_start();
+    test_late_accept();
     test_random();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
