@@ -202,6 +202,33 @@ module tb_evb_event_table;
   model_reg_t newest_seen;
   int opens_since_start;
 
+  // Jump candidate
+  typedef struct {
+    bit valid;
+    event_id_t id;
+    int port;
+  } id_mark_t;
+
+  typedef enum {
+    WindowJudged,
+    WindowConfirms,
+    WindowOut,
+    WindowWaits
+  } window_verdict_e;
+
+  // One register holds the jump candidate and the header waiting for agreement
+  id_mark_t jump_candidate;
+
+  // Expected accept count, counting every cause apart, and the causes of this cycle
+  int wake_total;
+  int wake_causes;
+  bit accept_now;
+
+  // Give the first data-driven header of a run wait_expired, so that tests of other rules
+  // start without the agreement wait
+  bit first_expired = 1'b1;
+  bit expire_pending = 1'b1;
+
   // Out-of-order places, as the lane counts them
   typedef struct {
     int at;
@@ -212,7 +239,6 @@ module tb_evb_event_table;
   int places_held[C];
   place_free_t places_returning[$];
   bit out_of_order_handle[H];
-  int accepts_processed;
   logic [C-1:0] admit_history[int];
 
   // Return slots of the handle pool, one per cycle, in any order
@@ -240,6 +266,7 @@ module tb_evb_event_table;
   int exp_hold[C], got_hold[C];
   int exp_share_return[C], got_share_return[C];
   int exp_unseen[C], got_unseen[C];
+  int exp_out_of_window[C], got_out_of_window[C];
   int exp_granted[C];
   string exp_errors[$];
   string got_errors[$];
@@ -286,12 +313,50 @@ module tb_evb_event_table;
       if (newest_seen.valid) move_tombs(longint'(event_id_t'(id - newest_seen.id)), at);
       newest_seen = '{valid: 1'b1, id: id};
     end
+    // A candidate the newest ID has reached can confirm nothing
+    if (jump_candidate.valid && !newer(jump_candidate.id, newest_seen.id)) begin
+      jump_candidate.valid = 1'b0;
+    end
     for (int c = 0; c < C; c++) begin
       clear_stale(watermark[c], newest_seen);
       clear_stale(newest_open[c], newest_seen);
       clear_stale(newest_accepted[c], newest_seen);
     end
     clear_stale(newest_processed, newest_seen);
+  endfunction
+
+  function automatic bit within_window(event_id_t a, event_id_t b);
+    return event_id_t'(a - b) <= event_id_t'(cfg.id_window) ||
+        event_id_t'(b - a) <= event_id_t'(cfg.id_window);
+  endfunction
+
+  // A header confirms the candidate from another port within the window, or from the
+  // candidate's own port for a class with exactly one expected port, newer by 1 to the window
+  function automatic bit confirms(hdr_req_t req);
+    event_id_t ahead;
+    if (!jump_candidate.valid) return 1'b0;
+    if (int'(req.port) != jump_candidate.port) begin
+      return within_window(req.event_id, jump_candidate.id);
+    end
+    ahead = req.event_id - jump_candidate.id;
+    return popcount(cfg.cls[req.cls].expected_enabled) == 1 && ahead != 0 &&
+        ahead <= event_id_t'(cfg.id_window);
+  endfunction
+
+  // Window rule for a data-driven header that misses the open and remembered events
+  function automatic window_verdict_e window_verdict(hdr_req_t req);
+    event_id_t ahead;
+    if (!newest_seen.valid) begin
+      if (req.wait_expired) return WindowJudged;
+      if (confirms(req)) return WindowConfirms;
+      return WindowWaits;
+    end
+    ahead = req.event_id - newest_seen.id;
+    if (!newer(req.event_id, newest_seen.id) || ahead <= event_id_t'(cfg.id_window)) begin
+      return WindowJudged;
+    end
+    if (ahead <= 32'h4000_0000 && confirms(req)) return WindowConfirms;
+    return WindowOut;
   endfunction
 
   // Places returned by the scheduler before the decide cycle
@@ -653,13 +718,25 @@ module tb_evb_event_table;
   handle_t driven_sched_handle;
   logic driven_walk_done_valid;
   handle_t driven_walk_done_handle;
-  wake_count_t previous_accept_count;
   int retire_due[$];
   handle_t retire_handle[$];
 
   // CAM entries retired in the cycle before the decide of a header
   int cam_retired_cycle[longint];
   int cam_retired_handle[longint];
+
+  // Count one update of the accept count caused by a header
+  function automatic void count_header_wake();
+    wake_total++;
+    wake_causes++;
+  endfunction
+
+  // A judged data-driven header moves the newest ID and may set it
+  function automatic void header_moves(event_id_t id, int at);
+    if (cfg.mode != ModeData) return;
+    if (!newest_seen.valid) count_header_wake();
+    see_id(id, at);
+  endfunction
 
   // Header decision of the model
   // A CAM entry retired in the decide cycle is still found by the compare a cycle before,
@@ -696,7 +773,6 @@ module tb_evb_event_table;
     c   = req.cls;
     set = int'(req.event_id % S);
     purge_tombs(at);
-    see_id(req.event_id, at);
     return_places(at);
 
     tomb_certain  = 1'b0;
@@ -740,6 +816,7 @@ module tb_evb_event_table;
 
     if (open_events.exists(key_of(req.event_id))) begin
       h = open_events[key_of(req.event_id)];
+      header_moves(req.event_id, at);
       if (mh[h].closed) begin
         if (!(got.disp == DispDrop && got.reason == DropLate)) fail({what, ": expected late"});
         else exp_late[c]++;
@@ -775,6 +852,7 @@ module tb_evb_event_table;
       drop_reason_e reason;
       reason = tomb_reason == CloseDropped ? DropRefused : DropLate;
       if (got.disp == DispDrop && got.reason == reason) begin
+        header_moves(req.event_id, at);
         if (reason == DropLate && !tomb_certain && tomb_cls != req.cls) begin
           exp_late_either[tomb_cls]++;
           exp_late_either[req.cls]++;
@@ -802,6 +880,59 @@ module tb_evb_event_table;
       end
     end
 
+    // Window and agreement, data-driven only
+    if (cfg.mode == ModeData) begin
+      window_verdict_e verdict;
+      verdict = window_verdict(req);
+
+      case (verdict)
+        WindowWaits: begin
+          int low;
+          if (!(got.disp == DispRetry && got.reason == DropNone && got.wake_on_accept)) begin
+            fail($sformatf("%s: expected retry to wait for agreement, got disp %0d reason %0d",
+                           what, got.disp, got.reason));
+            return;
+          end
+          if (!jump_candidate.valid || jump_candidate.port != int'(req.port) ||
+              jump_candidate.id != req.event_id) begin
+            count_header_wake();
+          end
+          jump_candidate = '{valid: 1'b1, id: req.event_id, port: int'(req.port)};
+          low = wake_total;
+          if (!(got.wake_count == wake_count_t'(low) ||
+                (accept_now && got.wake_count == wake_count_t'(low + 1)))) begin
+            fail($sformatf("%s: wake count %0d, expected %0d", what, got.wake_count, low));
+          end
+          return;
+        end
+        WindowOut: begin
+          if (!(got.disp == DispDrop && got.reason == DropOutOfWindow)) begin
+            fail($sformatf("%s: expected out of window, got disp %0d reason %0d", what, got.disp,
+                           got.reason));
+          end
+          exp_out_of_window[req.cls]++;
+          exp_errors.push_back(err_string(
+                               '{
+                                   kind: ErrOutOfWindow,
+                                   cls: req.cls,
+                                   port: req.port,
+                                   missing: '0,
+                                   received: '0,
+                                   event_id: req.event_id,
+                                   bcid: req.bcid
+                               }
+                               ));
+          jump_candidate = '{valid: 1'b1, id: req.event_id, port: int'(req.port)};
+          return;
+        end
+        WindowConfirms: begin
+          jump_candidate.valid = 1'b0;
+          header_moves(req.event_id, at);
+        end
+        default: header_moves(req.event_id, at);
+      endcase
+    end
+
     // Late when the watermark is the same ID or newer, so not at exactly half the range
     if (watermark[c].valid &&
         (req.event_id == watermark[c].id || newer(watermark[c].id, req.event_id))) begin
@@ -816,7 +947,7 @@ module tb_evb_event_table;
               req.event_id, newest_processed.id
           )) && !req.wait_expired) begin
         if (!(got.disp == DispRetry && got.wake_on_accept &&
-              got.wake_count == wake_count_t'(accepts_processed))) begin
+              got.wake_count == wake_count_t'(wake_total))) begin
           fail({what, ": expected retry on accept"});
         end
       end else begin
@@ -898,8 +1029,15 @@ module tb_evb_event_table;
     set = int'(word.event_id % S);
     what = $sformatf("accept id %h cls %0d", word.event_id, c);
     purge_tombs(at);
-    see_id(word.event_id, at);
-    accepts_processed++;
+    wake_total++;
+    wake_causes++;
+    if (cfg.mode == ModeTrigger) begin
+      if (!newest_seen.valid) begin
+        wake_total++;
+        wake_causes++;
+      end
+      see_id(word.event_id, at);
+    end
     exp_accepts[c]++;
     if (cfg.mode == ModeData) begin
       return;
@@ -1084,7 +1222,9 @@ module tb_evb_event_table;
     newest_processed  = '{default: 0};
     newest_seen = '{default: 0};
     opens_since_start = 0;
-    accepts_processed = 0;
+    wake_total = 0;
+    wake_causes = 0;
+    jump_candidate = '{default: 0};
     places_free = NumSideEntries;
     places_returning.delete();
     for (int c = 0; c < C; c++) places_held[c] = 0;
@@ -1099,6 +1239,7 @@ module tb_evb_event_table;
     cfg.mode = mode;
     cfg.dest_enable = '1;
     cfg.orphan_wait = 16'd64;
+    cfg.id_window = id_window_t'(IdWindowReset);
     cfg.num_dests = 3'd4;
     for (int c = 0; c < C; c++) begin
       cfg.cls[c].lossless = lossless[c];
@@ -1114,7 +1255,7 @@ module tb_evb_event_table;
 
   // Environment actions
   task automatic send_header(int port, event_id_t id, int cls, int length, bcid_t bcid = 12'h123,
-                             int delay = 0);
+                             int delay = 0, bit expired = 1'b0);
     pending_hdr_t item;
     item.req = '{
         port: port_t'(port),
@@ -1122,7 +1263,7 @@ module tb_evb_event_table;
         cls: class_t'(cls),
         bcid: bcid,
         length: length_t'(length),
-        wait_expired: 1'b0
+        wait_expired: expired
     };
     item.sent = -1;
     item.first_sent = -1;
@@ -1139,6 +1280,16 @@ module tb_evb_event_table;
     word.hint_valid = hint >= 0;
     word.hint = hint >= 0 ? dest_t'(hint) : '0;
     trig_queue.push_back(word);
+  endtask
+
+  // Move the newest ID by one data-driven header, sent with wait_expired so that it needs
+  // no agreement, and wait for its answer
+  task automatic header_to(int port, event_id_t id, int cls);
+    send_header(port, id, cls, 16, 12'h123, 0, 1'b1);
+    wait_cycles(10);
+    if (!newest_seen.valid || newest_seen.id != id) begin
+      fail($sformatf("newest ID %h, wanted %h", newest_seen.id, id));
+    end
   endtask
 
   task automatic close_fragment(int port, int h, int delay = 0);
@@ -1179,6 +1330,7 @@ module tb_evb_event_table;
     newest_processed = '{default: 0};
     newest_seen = '{default: 0};
     opens_since_start = 0;
+    jump_candidate = '{default: 0};
   endfunction
 
   task automatic wait_cycles(int n);
@@ -1242,6 +1394,10 @@ module tb_evb_event_table;
     int d;
     d = cycle - 1;
 
+    // An accept of the same decide cycle may count ahead of a wait answer
+    accept_now = stat.accept_received && trig_sent.size() > 0;
+    wake_causes = 0;
+
     // Header response, decided in the cycle before
     if (rsp_valid) begin
       pending_hdr_t item;
@@ -1271,8 +1427,7 @@ module tb_evb_event_table;
     end
 
     // Accept processed in the cycle before
-    if (accept_count != previous_accept_count) begin
-      if (accept_count != previous_accept_count + 1'b1) fail("accept count jumped");
+    if (stat.accept_received) begin
       if (trig_sent.size() == 0) fail("accept processed that was never sent");
       else begin
         model_accept(trig_sent.pop_front(), d);
@@ -1281,7 +1436,18 @@ module tb_evb_event_table;
     end else if (open_valid && cfg.mode == ModeTrigger) begin
       fail("open without an accept");
     end
-    previous_accept_count = accept_count;
+    accept_now = 1'b0;
+
+    // Accept count against the model
+    // Causes that meet in one cycle may count once, so the model takes the count of such a cycle.
+    begin
+      int behind;
+      behind = int'(wake_count_t'(wake_count_t'(wake_total) - accept_count));
+      if (behind != 0 && !(wake_causes > 1 && behind < wake_causes)) begin
+        fail($sformatf("accept count %0d, model %0d", accept_count, wake_count_t'(wake_total)));
+      end
+      wake_total -= behind;
+    end
 
     // Done flags of the closes in the cycle before
     for (int p = 0; p < P; p++) begin
@@ -1390,6 +1556,7 @@ module tb_evb_event_table;
     if (stat.refused) got_refused[stat.header_cls]++;
     if (stat.out_of_order_open) got_out_of_order[stat.header_cls]++;
     if (stat.out_of_order_full) got_out_of_order_full[stat.header_cls]++;
+    if (stat.out_of_window) got_out_of_window[stat.header_cls]++;
     if (stat.accept_received) got_accepts[stat.accept_cls]++;
     if (stat.accept_rejected) got_rejected[stat.accept_cls]++;
     for (int slot = 0; slot < NumCommitSlots; slot++) begin
@@ -1435,7 +1602,10 @@ module tb_evb_event_table;
     driven_sched_valid = 1'b0;
     driven_walk_done_valid = 1'b0;
     run_start_driven = run_start_next && rst_n;
-    if (run_start_driven) run_start_cycle = cycle;
+    if (run_start_driven) begin
+      run_start_cycle = cycle;
+      expire_pending  = 1'b1;
+    end
     run_start <= run_start_driven;
     run_start_next = 1'b0;
     if (admit_at.exists(cycle)) begin
@@ -1458,7 +1628,9 @@ module tb_evb_event_table;
         r = retries[i];
         wake = r.rsp.wake_on_accept ? accept_count != r.rsp.wake_count :
             release_count != r.rsp.wake_count;
-        if (!wake && cfg.mode == ModeTrigger && cycle - r.first_sent > int'(cfg.orphan_wait)) begin
+        // Count the orphan wait from the first retry answer, five cycles after the first send
+        if (!wake && r.rsp.wake_on_accept &&
+            cycle - (r.first_sent + 5) >= int'(cfg.orphan_wait)) begin
           r.req.wait_expired = 1'b1;
           wake = 1'b1;
         end
@@ -1488,6 +1660,10 @@ module tb_evb_event_table;
       pending_hdr_t item;
       item = header_queue.pop_front();
       item.sent = cycle;
+      if (first_expired && expire_pending && cfg.mode == ModeData) begin
+        item.req.wait_expired = 1'b1;
+        expire_pending = 1'b0;
+      end
       last_sent_cycle[item.req.port] = cycle;
       if (item.first_sent < 0) item.first_sent = cycle;
       hdr_valid <= 1'b1;
@@ -1607,7 +1783,7 @@ module tb_evb_event_table;
 
   // Compare the totals kept by the model and seen at the outputs
   task automatic check_totals();
-    int sum[10];
+    int sum[11];
     int exp_late_total;
     sum = '{default: 0};
     exp_late_total = late_either;
@@ -1622,12 +1798,14 @@ module tb_evb_event_table;
       sum[7] += got_timed_out[c];
       sum[8] += got_out_of_order[c];
       sum[9] += got_out_of_order_full[c];
+      sum[10] += got_out_of_window[c];
     end
     $display(
         "totals: %0d responses, %0d opened, %0d late, %0d orphans, %0d duplicates, %0d refused, %0d accepts, %0d rejected, %0d timed out, %0d error records",
         responses, sum[0], sum[1], sum[2], sum[3], sum[4], sum[5], sum[6], sum[7],
         got_errors.size());
-    $display("totals: %0d out-of-order opens, %0d refused for a place", sum[8], sum[9]);
+    $display("totals: %0d out-of-order opens, %0d refused for a place, %0d out of window", sum[8],
+             sum[9], sum[10]);
     for (int c = 0; c < C; c++) begin
       if (exp_opened[c] != got_opened[c])
         fail($sformatf("class %0d opened %0d, expected %0d", c, got_opened[c], exp_opened[c]));
@@ -1656,6 +1834,10 @@ module tb_evb_event_table;
         fail($sformatf(
              "class %0d out-of-order refusals %0d, expected %0d", c, got_out_of_order_full[c],
              exp_out_of_order_full[c]));
+      if (exp_out_of_window[c] != got_out_of_window[c])
+        fail($sformatf(
+             "class %0d out of window %0d, expected %0d", c, got_out_of_window[c],
+             exp_out_of_window[c]));
       if (exp_accepts[c] != got_accepts[c])
         fail($sformatf("class %0d accepts %0d, expected %0d", c, got_accepts[c], exp_accepts[c]));
       if (exp_rejected[c] != got_rejected[c])
@@ -1755,7 +1937,6 @@ module tb_evb_event_table;
     walk_ready = 1'b1;
     walk_done_valid = 1'b0;
     walk_done_handle = '0;
-    previous_accept_count = '0;
     model_reset();
     run_test();
     drain();

@@ -156,6 +156,7 @@ task automatic test_late();
   int h;
   $display("late: complete an event, then send it again");
   set_config(ModeData, 4'b0011, 4'b0010, '0, 2);
+  cfg.id_window = id_window_t'(IdWindowMax);
   for (int p = 0; p < P; p++) send_header(p, 32'd50, 0, 16);
   wait_cycles(P + 60);
   send_header(0, 32'd50, 0, 16);
@@ -185,6 +186,8 @@ task automatic test_late();
   expect_rsp(3, DispDrop, DropRefused);
 
   $display("late: an ID more than a quarter of the range behind the newest opened ID");
+  header_to(2, 32'h2000_0040, 3);
+  header_to(2, 32'h4000_0040, 3);
   send_header(0, 32'h6000_0032, 0, 16);
   wait_cycles(8);
   expect_rsp(0, DispAccept);
@@ -199,6 +202,11 @@ task automatic test_late();
   wait_cycles(P + 10);
   for (int p = 0; p < P - 1; p++) send_header(p, 32'h8000_0000, 1, 16);
   wait_cycles(P + 100);
+
+  // Send one header ahead, which is out of window, so that the next port confirms the jump
+  send_header(P - 1, 32'hC000_0000, 1, 16);
+  wait_cycles(8);
+  expect_rsp(P - 1, DispDrop, DropOutOfWindow);
   for (int p = 0; p < P; p++) begin
     send_header(p, 32'hC000_0000, 1, 16);
     wait_cycles(8);
@@ -375,6 +383,11 @@ task automatic test_random(int operations);
            cfg.cls[0].frag_max_cells, operations);
   timeout_cycles = rand_range(100, 600);
   base = rand_next();
+
+  // Start half the data-driven runs with the agreement wait
+  first_expired = rand_range(0, 1);
+  $display("random: first header %s",
+           first_expired ? "sent with wait_expired" : "waits for agreement");
   for (int op = 0; op < operations; op++) begin
     int kind;
     event_id_t id;
@@ -385,10 +398,14 @@ task automatic test_random(int operations);
     if (kind < 70) begin
       int p;
       p = rand_range(0, P - 1);
+      // Corrupt an ID now and then, far past the window
+      if (rand_range(0, 39) == 0) begin
+        id = id + 32'h0010_0000 + event_id_t'(rand_range(0, 32'h000F_FFFF));
+      end
       if (cfg.cls[c].expected_enabled[p] || rand_range(0, 9) == 0) begin
         send_header(p, id, c, rand_range(0, 200), 12'(rand_range(0, 1)));
       end
-    end else if (kind < 85 && mode == ModeTrigger) begin
+    end else if (kind < 85 && (mode == ModeTrigger || kind < 72)) begin
       send_accept(id + event_id_t'(rand_range(0, 3)), c, '0, rand_range(-1, 3));
     end else if (kind < 88) begin
       int h;
@@ -529,8 +546,10 @@ endtask
 // Tombstone tests: classes 0 to 2 lossless, class 3 lossy, every class expecting ports 0 to 3
 localparam int TombPorts = 4;
 
+// The window is the largest, so that IDs can step 2^30 at a time
 task automatic tomb_config(build_mode_e mode);
   set_config(mode, 4'b0111, '0, '0, 4);
+  cfg.id_window = id_window_t'(IdWindowMax);
   for (int c = 0; c < C; c++) begin
     cfg.cls[c].expected = port_mask_t'((1 << TombPorts) - 1);
     cfg.cls[c].expected_enabled = port_mask_t'((1 << TombPorts) - 1);
@@ -552,10 +571,22 @@ endtask
 task automatic tomb_event(event_id_t id, int cls);
   $display("tombstone: event %h of class %0d opened, completed and closed", id, cls);
   if (cfg.mode == ModeTrigger) send_accept(id, cls);
+
+  tomb_scout(id, cls);
   for (int p = 0; p < TombPorts; p++) send_header(p, id, cls, 16);
   drain();
   for (int p = 0; p < TombPorts; p++) expect_rsp(p, DispAccept);
   if (open_events.exists(key_of(id))) fail($sformatf("event %h did not close", id));
+endtask
+
+// Send an ID past the window once from the last port, so that another port confirms the jump
+task automatic tomb_scout(event_id_t id, int cls);
+  if (cfg.mode == ModeData && newest_seen.valid && newer(id, newest_seen.id) &&
+      event_id_t'(id - newest_seen.id) > window()) begin
+    send_header(TombPorts - 1, id, cls, 16);
+    wait_cycles(8);
+    expect_rsp(TombPorts - 1, DispDrop, DropOutOfWindow);
+  end
 endtask
 
 // Send the missing ports of an open event so that it completes
@@ -757,6 +788,7 @@ task automatic test_tomb_stale();
   x = 32'h0000_5000;
   tomb_event(x, 0);
   for (int k = 0; k < 4; k++) tomb_event(x + 1 + event_id_t'(k) * 32'h4000_0000, 1);
+  tomb_scout(x, 0);
   opened = total_opened();
   send_header(0, x, 0, 16);
   send_header(1, x, 0, 16);
@@ -912,6 +944,13 @@ task automatic test_tomb_forget_race();
     tomb_fresh_run();
     tomb_event(x, 0);
     tomb_event(x + 1, 2);
+
+    // Step the newest ID to 2^30 past x, then send x + 2^31 from port 3 to be confirmed by port 0
+    header_to(3, x + 32'h2000_0001, 2);
+    header_to(3, x + 32'h4000_0000, 2);
+    send_header(3, x + 32'h8000_0000, 2, 16);
+    wait_cycles(8);
+    expect_rsp(3, DispDrop, DropOutOfWindow);
     send_header(0, x + 32'h8000_0000, 2, 16, 12'h123, 1);
     send_header(1, x, 1, 16, 12'h123, 1 + gap);
     wait_cycles(gap + 12);
@@ -969,6 +1008,10 @@ task automatic test_tomb_expiry();
   commit_handle(h, 1'b1, 2);
   drain();
   tomb_event(x + 32'h8000_0100, 1);
+
+  // Step on, so that x lies within 2^30 ahead of the newest ID and can be confirmed
+  tomb_event(x + 32'hC000_0001, 1);
+  tomb_scout(x, 1);
   opened = total_opened();
   send_header(1, x, 1, 16);
   send_header(2, x, 0, 16);
@@ -1058,6 +1101,593 @@ task automatic run_test();
     "tomb_run_start": test_tomb_run_start();
     "tomb_forget_race": test_tomb_forget_race();
     "tomb_expiry": test_tomb_expiry();
+    "window_out": test_window_out();
+    "window_confirm": test_window_confirm();
+    "window_replace": test_window_replace();
+    "window_back_to_back": test_window_back_to_back();
+    "window_accept": test_window_accept();
+    "window_single_port": test_window_single_port();
+    "window_agree": test_window_agree();
+    "window_wake": test_window_wake();
+    "window_run_start": test_window_run_start();
+    "window_trigger": test_window_trigger();
+    "window_wrap": test_window_wrap();
+    "window_precedence": test_window_precedence();
     default: fail({"unknown test ", test_name});
   endcase
+endtask
+
+// Header ID window tests: class 0 lossless, so that it can take every handle of the smallest
+// build, every class expecting every port, no automatic wait_expired
+task automatic window_config(int window = IdWindowReset);
+  set_config(ModeData, 4'b0001, '0, '0, 4);
+  cfg.id_window = id_window_t'(window);
+  first_expired = 1'b0;
+endtask
+
+// Close every event, forget held retries and start a new run
+task automatic window_fresh_run();
+  retries.delete();
+  auto_resend = 1'b1;
+  drain();
+  close_all();
+  drain();
+  run_start_pulse();
+endtask
+
+// Send one header alone and wait for its answer
+task automatic header_answer(int port, event_id_t id, int cls = 0, bit expired = 1'b0);
+  send_header(port, id, cls, 16, 12'h123, 0, expired);
+  wait_cycles(10);
+endtask
+
+function automatic int total_out_of_window();
+  int n = 0;
+  for (int c = 0; c < C; c++) n += got_out_of_window[c];
+  return n;
+endfunction
+
+function automatic event_id_t window();
+  return event_id_t'(cfg.id_window);
+endfunction
+
+task automatic expect_out_of_window(int port, int dropped);
+  expect_rsp(port, DispDrop, DropOutOfWindow);
+  if (total_out_of_window() != dropped + 1) begin
+    fail($sformatf("port %0d: out-of-window count %0d, expected %0d", port, total_out_of_window(),
+                   dropped + 1));
+  end
+endtask
+
+// Retry to wait for agreement, with the accept count it wakes on
+task automatic expect_wait(int port, int count);
+  expect_rsp(port, DispRetry);
+  if (!last_rsp[port].wake_on_accept || last_rsp[port].reason != DropNone ||
+      last_rsp[port].wake_count != wake_count_t'(count)) begin
+    fail($sformatf("port %0d: wait answer wake %0d count %0d reason %0d, expected count %0d", port,
+                   last_rsp[port].wake_on_accept, last_rsp[port].wake_count, last_rsp[port].reason,
+                   count));
+  end
+  expect_count(count);
+endtask
+
+task automatic expect_count(int count);
+  if (accept_count != wake_count_t'(count)) begin
+    fail($sformatf("accept count %0d, expected %0d", accept_count, wake_count_t'(count)));
+  end
+endtask
+
+task automatic expect_opened(int port, event_id_t id);
+  expect_rsp(port, DispAccept);
+  if (!open_events.exists(key_of(id))) fail($sformatf("id %h is not open", id));
+endtask
+
+// Start a run at an ID by one header with wait_expired
+task automatic window_start(event_id_t id, int port = 0);
+  window_fresh_run();
+  header_answer(port, id, 0, 1'b1);
+  expect_opened(port, id);
+endtask
+
+// Out of window: answer, record and statistic, and nothing moved
+task automatic test_window_out();
+  event_id_t n;
+  int dropped;
+  window_config();
+  n = 32'h0001_0000;
+  window_start(n);
+
+  $display("window_out: a header three windows ahead is dropped");
+  dropped = total_out_of_window();
+  header_answer(0, n + 3 * window(), 1);
+  expect_out_of_window(0, dropped);
+
+  $display("window_out: one past the window is out as well, so the newest ID did not move");
+  header_answer(1, n + window() + 1, 2);
+  expect_out_of_window(1, dropped + 1);
+
+  $display("window_out: exactly the window ahead opens, with the candidate far from it");
+  header_answer(1, n + 5 * window(), 2);
+  expect_out_of_window(1, dropped + 2);
+  header_answer(2, n + window(), 3);
+  expect_opened(2, n + window());
+
+  $display("window_out: an older ID opens, so no watermark moved");
+  header_answer(3, n - 10, 0);
+  expect_opened(3, n - 10);
+
+  $display("window_out: the dropped ID again from its port is dropped again, nothing remembered");
+  header_answer(0, n + 3 * window(), 1);
+  expect_out_of_window(0, dropped + 3);
+endtask
+
+// Confirmation of the jump candidate by another port
+task automatic test_window_confirm();
+  event_id_t n, j, k, m;
+  int dropped;
+  window_config();
+  n = 32'h0002_0000;
+  window_start(n);
+  dropped = total_out_of_window();
+
+  $display("window_confirm: the same ID twice from one port does not confirm");
+  j = n + 5 * window();
+  header_answer(0, j);
+  expect_out_of_window(0, dropped);
+  header_answer(0, j);
+  expect_out_of_window(0, dropped + 1);
+
+  $display("window_confirm: the same ID from another port confirms and opens");
+  header_answer(1, j);
+  expect_opened(1, j);
+
+  $display("window_confirm: the newest ID moved to the confirmed ID");
+  header_answer(2, j + window());
+  expect_opened(2, j + window());
+  n = j + window();
+
+  $display("window_confirm: an ID older than the candidate by the window confirms");
+  k = n + 12 * window();
+  header_answer(3, k);
+  expect_out_of_window(3, dropped + 2);
+  header_answer(0, k - window());
+  expect_opened(0, k - window());
+  n = k - window();
+
+  $display("window_confirm: one past the window from the candidate replaces it");
+  m = n + 4 * window();
+  header_answer(0, m);
+  expect_out_of_window(0, dropped + 3);
+  header_answer(1, m + window() + 1);
+  expect_out_of_window(1, dropped + 4);
+  header_answer(2, m + 1);
+  expect_opened(2, m + 1);
+  n = m + 1;
+
+  $display("window_confirm: a newer ID from the candidate's port of a class of many ports");
+  m = n + 4 * window();
+  header_answer(3, m);
+  expect_out_of_window(3, dropped + 5);
+  header_answer(3, m + 1);
+  expect_out_of_window(3, dropped + 6);
+
+  $display("window_confirm: more than 2^30 ahead never confirms");
+  m = n + 32'h4000_0000 - 5;
+  header_answer(0, m);
+  expect_out_of_window(0, dropped + 7);
+  header_answer(1, m + 6);
+  expect_out_of_window(1, dropped + 8);
+  header_answer(2, m + 5);
+  expect_opened(2, m + 5);
+endtask
+
+// Confirmation from the candidate's own port, for a class that expects that port alone
+task automatic test_window_single_port();
+  event_id_t n, j;
+  int dropped;
+  window_config();
+  cfg.cls[1].expected = port_mask_t'(1 << 3);
+  cfg.cls[1].expected_enabled = port_mask_t'(1 << 3);
+  cfg.cls[1].max_event_cells = cell_count_t'(cfg.cls[1].frag_max_cells);
+  n = 32'h0003_0000;
+  window_start(n);
+  dropped = total_out_of_window();
+
+  $display("window_single_port: port 3 alone in class 1, a newer ID by one confirms");
+  j = n + 4 * window();
+  header_answer(3, j, 1);
+  expect_out_of_window(3, dropped);
+  header_answer(3, j + 1, 1);
+  expect_opened(3, j + 1);
+  n = j + 1;
+
+  $display("window_single_port: the same ID does not confirm");
+  j = n + 4 * window();
+  header_answer(3, j, 1);
+  expect_out_of_window(3, dropped + 1);
+  header_answer(3, j, 1);
+  expect_out_of_window(3, dropped + 2);
+
+  $display("window_single_port: an older ID does not confirm");
+  header_answer(3, j - 1, 1);
+  expect_out_of_window(3, dropped + 3);
+
+  $display("window_single_port: one past the window does not confirm, exactly the window does");
+  j = j - 1;
+  header_answer(3, j + window() + 1, 1);
+  expect_out_of_window(3, dropped + 4);
+  j = j + window() + 1;
+  header_answer(3, j + window(), 1);
+  expect_opened(3, j + window());
+  n = j + window();
+
+  $display("window_single_port: the class field decides, a class of many ports does not confirm");
+  j = n + 4 * window();
+  header_answer(3, j, 1);
+  expect_out_of_window(3, dropped + 5);
+  header_answer(3, j + 1, 0);
+  expect_out_of_window(3, dropped + 6);
+endtask
+
+// A later out-of-window header replaces the candidate
+task automatic test_window_replace();
+  event_id_t n, j, k;
+  int dropped;
+  window_config();
+  n = 32'h0004_0000;
+  window_start(n);
+  j = n + 4 * window();
+  k = n + 8 * window();
+  dropped = total_out_of_window();
+
+  $display("window_replace: candidate %h from port 0, replaced by %h from port 1", j, k);
+  header_answer(0, j);
+  expect_out_of_window(0, dropped);
+  header_answer(1, k);
+  expect_out_of_window(1, dropped + 1);
+
+  $display("window_replace: the first ID from another port no longer confirms");
+  header_answer(2, j);
+  expect_out_of_window(2, dropped + 2);
+  header_answer(3, k);
+  expect_out_of_window(3, dropped + 3);
+
+  $display("window_replace: the latest candidate confirms");
+  header_answer(0, k);
+  expect_opened(0, k);
+endtask
+
+// Headers in consecutive cycles, the second judged against the newest ID the first has set
+task automatic test_window_back_to_back();
+  int windows[2];
+  windows = '{1, IdWindowMax};
+  foreach (windows[i]) begin
+    event_id_t n, w, second;
+    int dropped;
+    window_config(windows[i]);
+    w = window();
+    n = 32'h0000_0100;
+    window_start(n);
+    dropped = total_out_of_window();
+
+    $display("window_back_to_back: window %0d, the first header moves the newest ID", w);
+    second = n + w + (w == 1 ? 32'd1 : w - 1);
+    send_header(0, n + w, 0, 16);
+    send_header(1, second, 1, 16);
+    wait_cycles(12);
+    if (last_sent_cycle[1] - last_sent_cycle[0] != 1) fail("headers not in consecutive cycles");
+    expect_opened(0, n + w);
+    expect_opened(1, second);
+    n = second;
+
+    $display("window_back_to_back: window %0d, out of window, confirmed in the next cycle", w);
+    send_header(2, n + w + 1, 2, 16);
+    send_header(3, n + w + 1, 3, 16);
+    wait_cycles(12);
+    if (last_sent_cycle[3] - last_sent_cycle[2] != 1) fail("headers not in consecutive cycles");
+    expect_out_of_window(2, dropped);
+    expect_opened(3, n + w + 1);
+    n = n + w + 1;
+
+    $display("window_back_to_back: window %0d, out of window, then an in-window header", w);
+    send_header(0, n + 3 * w, 0, 16);
+    send_header(1, n + w, 2, 16);
+    wait_cycles(12);
+    if (last_sent_cycle[1] - last_sent_cycle[0] != 1) fail("headers not in consecutive cycles");
+    expect_out_of_window(0, dropped + 1);
+    expect_opened(1, n + w);
+  end
+endtask
+
+// Accepts of data-driven mode move nothing, and wake a waiting port for nothing
+task automatic test_window_accept();
+  event_id_t n, x;
+  int dropped, count, sent;
+  window_config();
+  n = 32'h0005_0000;
+  window_start(n);
+  dropped = total_out_of_window();
+
+  $display("window_accept: an accept far ahead, then a header one past the window");
+  count = int'(accept_count);
+  send_accept(n + 4 * window(), 1);
+  wait_cycles(12);
+  expect_count(count + 1);
+  header_answer(1, n + window() + 1);
+  expect_out_of_window(1, dropped);
+
+  $display("window_accept: an accept during the wait wakes the port, which waits again");
+  window_fresh_run();
+  x = 32'h0005_8000;
+  count = int'(accept_count);
+  header_answer(0, x);
+  expect_wait(0, count + 1);
+  sent = last_sent_cycle[0];
+  send_accept(x, 2);
+  wait_cycles(20);
+  if (last_sent_cycle[0] == sent) fail("the accept did not wake the port");
+  expect_wait(0, count + 2);
+  if (open_events.exists(key_of(x))) fail("the accept let the waiting header open");
+
+  $display("window_accept: the header opens after the orphan wait");
+  wait_cycles(int'(cfg.orphan_wait) + 10);
+  expect_opened(0, x);
+endtask
+
+// Agreement at the start of a run
+task automatic test_window_agree();
+  event_id_t x;
+  int count, sent;
+  int deltas[3];
+  window_config();
+  deltas = '{IdWindowReset, -IdWindowReset, 0};
+  foreach (deltas[i]) begin
+    window_fresh_run();
+    x = 32'h0006_0000 + event_id_t'(16 * i);
+    count = int'(accept_count);
+    $display("window_agree: %h from port 0 waits, %h from port 1 agrees", x,
+             x + event_id_t'(deltas[i]));
+    header_answer(0, x);
+    expect_wait(0, count + 1);
+    header_answer(1, x + event_id_t'(deltas[i]));
+    expect_opened(1, x + event_id_t'(deltas[i]));
+    wait_cycles(12);
+    expect_count(count + 2);
+    expect_opened(0, x);
+    if (deltas[i] == 0 && last_rsp[0].handle != last_rsp[1].handle) begin
+      fail("the woken header did not join the agreed event");
+    end
+  end
+
+  $display("window_agree: a disagreeing pair, each replacing the waiting header");
+  window_fresh_run();
+  auto_resend = 1'b0;
+  x = 32'h0006_1000;
+  count = int'(accept_count);
+  header_answer(0, x);
+  expect_wait(0, count + 1);
+  header_answer(1, x + window() + 1);
+  expect_wait(1, count + 2);
+  header_answer(2, x);
+  expect_wait(2, count + 3);
+  header_answer(3, x + 1);
+  expect_opened(3, x + 1);
+  expect_count(count + 4);
+  retries.delete();
+  auto_resend = 1'b1;
+
+  $display("window_agree: a wait_expired header is judged at once");
+  window_fresh_run();
+  x = 32'h0006_2000;
+  count = int'(accept_count);
+  header_answer(0, x, 0, 1'b1);
+  expect_opened(0, x);
+  expect_count(count + 1);
+  header_answer(1, x + window());
+  expect_opened(1, x + window());
+
+  $display("window_agree: a lone header is sent again after the orphan wait and opens");
+  window_fresh_run();
+  x = 32'h0006_3000;
+  count = int'(accept_count);
+  header_answer(2, x);
+  expect_wait(2, count + 1);
+  sent = last_sent_cycle[2];
+  wait_cycles(int'(cfg.orphan_wait) + 20);
+  expect_opened(2, x);
+  expect_count(count + 2);
+  if (last_sent_cycle[2] - sent < int'(cfg.orphan_wait)) begin
+    fail("lone header sent again before the orphan wait");
+  end
+endtask
+
+// Updates of the accept count while headers wait
+task automatic test_window_wake();
+  event_id_t x;
+  int count, dropped;
+  window_config();
+  window_fresh_run();
+  auto_resend = 1'b0;
+  x = 32'h0007_0000;
+  count = int'(accept_count);
+  dropped = total_out_of_window();
+
+  $display("window_wake: a new waiting header counts");
+  header_answer(0, x);
+  expect_wait(0, count + 1);
+
+  $display("window_wake: the same port and ID again does not count");
+  header_answer(0, x);
+  expect_wait(0, count + 1);
+
+  $display("window_wake: another ID from the same port counts");
+  header_answer(0, x + 1);
+  expect_wait(0, count + 2);
+
+  $display("window_wake: another port with a disagreeing ID counts");
+  header_answer(1, x - window() - 1);
+  expect_wait(1, count + 3);
+
+  $display("window_wake: an accept counts and sets nothing");
+  send_accept(x, 0);
+  wait_cycles(12);
+  expect_count(count + 4);
+  header_answer(1, x - window() - 1);
+  expect_wait(1, count + 4);
+
+  $display("window_wake: an agreeing header sets the newest ID and counts");
+  header_answer(2, x - window());
+  expect_opened(2, x - window());
+  expect_count(count + 5);
+
+  $display("window_wake: headers judged against the newest ID count nothing");
+  header_answer(0, x + 1);
+  expect_out_of_window(0, dropped);
+  header_answer(0, x);
+  expect_opened(0, x);
+  expect_count(count + 5);
+  retries.delete();
+  auto_resend = 1'b1;
+endtask
+
+// A run start clears the jump candidate and the waiting header
+task automatic test_window_run_start();
+  event_id_t n, j, x;
+  int dropped, count;
+  window_config();
+  n = 32'h0008_0000;
+  window_start(n);
+  j = n + 4 * window();
+  dropped = total_out_of_window();
+
+  $display("window_run_start: candidate %h, then a run start", j);
+  header_answer(0, j);
+  expect_out_of_window(0, dropped);
+  window_start(n + 1, 2);
+  header_answer(1, j);
+  expect_out_of_window(1, dropped + 1);
+
+  $display("window_run_start: a waiting header, then a run start");
+  window_fresh_run();
+  auto_resend = 1'b0;
+  x = 32'h0008_8000;
+  count = int'(accept_count);
+  header_answer(0, x);
+  expect_wait(0, count + 1);
+  retries.delete();
+  run_start_pulse();
+  header_answer(1, x);
+  expect_wait(1, count + 2);
+  header_answer(2, x);
+  expect_opened(2, x);
+  expect_count(count + 3);
+  retries.delete();
+  auto_resend = 1'b1;
+endtask
+
+// Trigger-driven headers far ahead move nothing
+task automatic test_window_trigger();
+  event_id_t n;
+  int h, dropped;
+  set_config(ModeTrigger, '1, '0, '0, 4);
+  first_expired = 1'b0;
+  window_fresh_run();
+  n = 32'h0009_0000;
+
+  $display("window_trigger: event %h opened by its accept and timed out", n);
+  send_accept(n, 0);
+  wait_cycles(12);
+  header_answer(0, n);
+  expect_rsp(0, DispAccept);
+  h = last_rsp[0].handle;
+  commit_handle(h, 1'b1, close_delay_max + 4);
+  drain();
+
+  $display("window_trigger: a header 1.5 x 2^30 ahead is held and becomes an orphan");
+  send_header(1, n + 32'h6000_0000, 0, 16);
+  wait_cycles(int'(cfg.orphan_wait) + 20);
+  expect_rsp(1, DispDrop, DropOrphan);
+
+  $display("window_trigger: the watermark was not cleared, so an older ID is late");
+  header_answer(2, n - 1);
+  expect_rsp(2, DispDrop, DropLate);
+
+  $display("window_trigger: data-driven, one past the window of the accept is out of window");
+  cfg.mode = ModeData;
+  dropped = total_out_of_window();
+  header_answer(3, n + window() + 1);
+  expect_out_of_window(3, dropped);
+endtask
+
+// The window across the wrap of the 32-bit ID
+task automatic test_window_wrap();
+  event_id_t n, m;
+  int dropped, count;
+  window_config();
+  n = 32'hFFFF_FFF0;
+  window_start(n);
+  dropped = total_out_of_window();
+
+  $display("window_wrap: newest %h, one past the window is out", n);
+  header_answer(0, n + window() + 1);
+  expect_out_of_window(0, dropped);
+
+  $display("window_wrap: exactly the window ahead, past zero, opens");
+  header_answer(0, n + 4 * window());
+  expect_out_of_window(0, dropped + 1);
+  header_answer(1, n + window());
+  expect_opened(1, n + window());
+  n = n + window();
+
+  $display("window_wrap: older IDs before zero open");
+  header_answer(2, 32'hFFFF_FFF8);
+  expect_opened(2, 32'hFFFF_FFF8);
+
+  $display("window_wrap: a candidate past zero confirmed by another port");
+  m = n + 5 * window() + 10;
+  header_answer(3, m);
+  expect_out_of_window(3, dropped + 2);
+  header_answer(0, m + window());
+  expect_opened(0, m + window());
+
+  $display("window_wrap: agreement across zero at the start of a run");
+  window_fresh_run();
+  count = int'(accept_count);
+  header_answer(0, 32'hFFFF_FFFE);
+  expect_wait(0, count + 1);
+  header_answer(1, 32'h0000_0005);
+  expect_opened(1, 32'h0000_0005);
+  wait_cycles(12);
+  expect_opened(0, 32'hFFFF_FFFE);
+endtask
+
+// The order of the rules: a disabled port first, the window ahead of lateness
+task automatic test_window_precedence();
+  event_id_t n, j;
+  int h, dropped;
+  window_config(IdWindowMax);
+  cfg.cls[1].expected = port_mask_t'(2'b11);
+  cfg.cls[1].expected_enabled = port_mask_t'(2'b11);
+  cfg.cls[1].max_event_cells = cell_count_t'(2 * int'(cfg.cls[1].frag_max_cells));
+  n = 32'h000A_0000;
+  window_start(n);
+  dropped = total_out_of_window();
+
+  $display("window_precedence: a port not expected by its class is dropped as disabled");
+  j = n + 32'h3000_0000;
+  header_answer(2, j, 1);
+  expect_rsp(2, DispDrop, DropDisabled);
+  header_answer(3, j, 0);
+  expect_out_of_window(3, dropped);
+
+  $display("window_precedence: out of window although the class watermark is newer");
+  h = handle_of(n);
+  commit_handle(h, 1'b1, close_delay_max + 4);
+  drain();
+  header_answer(1, n + window());
+  expect_opened(1, n + window());
+  n = n + window();
+  j = n + 32'h7000_0000;
+  header_answer(2, j);
+  expect_out_of_window(2, dropped + 1);
 endtask
