@@ -36,6 +36,7 @@ rtl/evb_id_lookup.sv
 rtl/evb_accept_queue.sv
 rtl/evb_open_space.sv
 rtl/evb_id_decide.sv
+rtl/evb_id_window.sv
 rtl/evb_id_lane.sv
 rtl/evb_event_table.sv
 rtl/evb_timeout.sv

@@ -118,8 +118,8 @@ module evb_event_table
   handle_t handle_release;
 
   // Watermarks
-  logic [1:0] seen_valid;
-  event_id_t [1:0] seen_id;
+  logic seen_valid;
+  event_id_t seen_id;
   logic processed_valid;
   event_id_t processed_id;
   logic accepted_valid;
@@ -139,6 +139,7 @@ module evb_event_table
   id_reg_t [NumClasses-1:0] newest_open;
   id_reg_t [NumClasses-1:0] newest_accepted;
   id_reg_t newest_processed;
+  id_reg_t newest;
 
   // Close
   logic info_write_valid;
@@ -171,6 +172,7 @@ module evb_event_table
   evb_id_lane u_lane (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .clear_i             (run_start_i),
       .cfg_i               (cfg_i),
       .hdr_valid_i         (hdr_valid_i),
       .hdr_i               (hdr_i),
@@ -219,6 +221,7 @@ module evb_event_table
       .newest_open_i       (newest_open),
       .newest_accepted_i   (newest_accepted),
       .newest_processed_i  (newest_processed),
+      .newest_i            (newest),
       .info_write_valid_o  (info_write_valid),
       .info_write_handle_o (info_write_handle),
       .info_write_o        (info_write),
@@ -315,7 +318,7 @@ module evb_event_table
   );
 
   evb_watermarks #(
-      .NumSeen(2),
+      .NumSeen(1),
       .NumWatermarkSources(NumCommitSlots + 1)
   ) u_watermarks (
       .clk_i             (clk_i),
@@ -338,6 +341,7 @@ module evb_event_table
       .newest_open_o     (newest_open),
       .newest_accepted_o (newest_accepted),
       .newest_processed_o(newest_processed),
+      .newest_o          (newest),
       .expire_quarters_o (expire_quarters)
   );
 
@@ -394,7 +398,7 @@ module evb_event_table
   // Late closes and refused accepts wait for a cycle without a header statistic
   assign stat_slot_free = !(lane_stat.late || lane_stat.orphan || lane_stat.duplicate ||
                             lane_stat.refused || lane_stat.out_of_order_open ||
-                            lane_stat.out_of_order_full);
+                            lane_stat.out_of_order_full || lane_stat.out_of_window);
 
   always_comb begin
     emit_late = 1'b0;
@@ -451,11 +455,15 @@ module evb_event_table
   end
 
   // Release of a handle, a table way or an out-of-order place
+  // An open counts as a release too. A header refused while the admission flag
+  // was down can belong to the event that the next header opens, and its port
+  // must send it again to join that event before it times out.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q <= 1'b0;
     end else begin
-      release_q <= handle_release_valid || (retire_valid != '0) || (out_of_order_freed_i != '0);
+      release_q <= handle_release_valid || (retire_valid != '0) || (out_of_order_freed_i != '0) ||
+          open_valid_o;
     end
   end
 

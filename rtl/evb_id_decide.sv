@@ -45,8 +45,13 @@ module evb_id_decide
     input logic    place_available_i,
     input handle_t pool_head_i,
 
+    // Header ID window
+    input logic agree_wait_i,
+    input logic out_of_window_i,
+
     // Wake-up counts for a retry
-    input wake_count_t accepted_total_i,
+    input wake_count_t wake_count_i,
+    input wake_count_t wait_wake_count_i,
     input wake_count_t release_count_i,
 
     // Header result
@@ -58,6 +63,8 @@ module evb_id_decide
     output logic        header_join_o,
     output logic        header_drop_event_o,
     output logic        header_orphan_o,
+    output logic        header_out_of_window_o,
+    output logic        header_expected_o,
     output logic        out_of_order_open_o,
     output logic        out_of_order_full_o,
 
@@ -76,6 +83,7 @@ module evb_id_decide
   logic header_join;
   logic header_drop_event;
   logic header_orphan;
+  logic header_out_of_window;
   logic out_of_order_open;
   logic out_of_order_full;
   logic accept_open;
@@ -144,6 +152,7 @@ module evb_id_decide
     header_join = 1'b0;
     header_drop_event = 1'b0;
     header_orphan = 1'b0;
+    header_out_of_window = 1'b0;
     out_of_order_open = 1'b0;
     out_of_order_full = 1'b0;
     response = '{
@@ -175,13 +184,20 @@ module evb_id_decide
       end
     end else if (header_found_i.hit_tomb) begin
       response.reason = (header_found_i.tomb_reason == CloseDropped) ? DropRefused : DropLate;
+    end else if (!trigger_mode && agree_wait_i) begin
+      response.disp = DispRetry;
+      response.wake_on_accept = 1'b1;
+      response.wake_count = wait_wake_count_i;
+    end else if (!trigger_mode && out_of_window_i) begin
+      header_out_of_window = 1'b1;
+      response.reason = DropOutOfWindow;
     end else if (late_by_watermark) begin
       response.reason = DropLate;
     end else if (trigger_mode) begin
       if (accept_pending) begin
         response.disp = DispRetry;
         response.wake_on_accept = 1'b1;
-        response.wake_count = accepted_total_i;
+        response.wake_count = wake_count_i;
       end else begin
         header_orphan   = 1'b1;
         response.reason = DropOrphan;
@@ -211,6 +227,7 @@ module evb_id_decide
       header_join = 1'b0;
       header_drop_event = 1'b0;
       header_orphan = 1'b0;
+      header_out_of_window = 1'b0;
       out_of_order_open = 1'b0;
       out_of_order_full = 1'b0;
     end
@@ -250,6 +267,8 @@ module evb_id_decide
   assign header_join_o = header_join;
   assign header_drop_event_o = header_drop_event;
   assign header_orphan_o = header_orphan;
+  assign header_out_of_window_o = header_out_of_window;
+  assign header_expected_o = class_port_enabled[header_cls];
   assign out_of_order_open_o = out_of_order_open;
   assign out_of_order_full_o = out_of_order_full;
   assign accept_open_o = accept_open;
@@ -262,9 +281,14 @@ module evb_id_decide
   `EVB_ASSERT(JoinHitsOpen, header_join |-> header_found_i.hit_open)
   `EVB_ASSERT(JoinTakesEventClass, header_join |-> header_cls == header_found_i.entry.cls)
   `EVB_ASSERT(OutOfOrderInDataMode, out_of_order_open |-> !trigger_mode && header_open)
+  `EVB_ASSERT(OutOfWindowInDataMode, header_out_of_window |-> !trigger_mode && !header_orphan)
   `EVB_COVER(OutOfOrderOpen, out_of_order_open)
   `EVB_COVER(OutOfOrderFull, out_of_order_full)
   `EVB_COVER(AcceptWaits, accept_wait)
+  `EVB_COVER(OutOfWindowDrop, header_out_of_window)
+  `EVB_COVER(
+      AgreementWait,
+      header_valid_i && response.disp == DispRetry && response.wake_on_accept && !trigger_mode)
   `EVB_COVER(JoinWithOtherClassField, header_join && header_i.cls != header_found_i.entry.cls)
 
 endmodule

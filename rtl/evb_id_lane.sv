@@ -8,6 +8,7 @@ module evb_id_lane
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
     // The unit reads only a few fields of the configuration
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
@@ -58,8 +59,8 @@ module evb_id_lane
     input  logic          [NumClasses-1:0] class_used_i,
 
     // Watermarks
-    output logic      [           1:0] seen_valid_o,
-    output event_id_t [           1:0] seen_id_o,
+    output logic                       seen_valid_o,
+    output event_id_t                  seen_id_o,
     output logic                       processed_valid_o,
     output event_id_t                  processed_id_o,
     output logic                       accepted_valid_o,
@@ -75,6 +76,7 @@ module evb_id_lane
     input  id_reg_t   [NumClasses-1:0] newest_open_i,
     input  id_reg_t   [NumClasses-1:0] newest_accepted_i,
     input  id_reg_t                    newest_processed_i,
+    input  id_reg_t                    newest_i,
 
     // Event facts for the close
     output logic        info_write_valid_o,
@@ -122,6 +124,8 @@ module evb_id_lane
   logic header_valid;
   lookup_t header_found;
   tag_row_t header_row;
+  logic header_hit;
+  port_mask_t [NumClasses-1:0] class_ports;
 
   // Accept lane
   logic accept_issue;
@@ -169,6 +173,11 @@ module evb_id_lane
   logic header_join;
   logic header_drop_event;
   logic header_orphan;
+  logic header_out_of_window;
+  logic header_expected;
+  logic header_moves;
+  logic agree_wait;
+  logic out_of_window;
   logic out_of_order_open;
   logic out_of_order_full;
   logic accept_open;
@@ -176,7 +185,8 @@ module evb_id_lane
   logic accept_wait;
   logic accept_reject;
   wake_count_t [WakeDelay-1:0] release_count_q;
-  wake_count_t accepted_total_q;
+  wake_count_t wake_count;
+  wake_count_t wait_wake_count;
 
   // Registered results
   logic rsp_valid_q;
@@ -327,45 +337,82 @@ module evb_id_lane
       .place_available_o   (place_available)
   );
 
+  // Judge the header against the newest ID and the jump candidate
+  assign header_hit = header_found.hit_open || header_found.hit_tomb;
+
+  for (genvar c = 0; c < NumClasses; c++) begin : gen_class_ports
+    assign class_ports[c] = cfg_i.cls[c].expected_enabled;
+  end
+
+  evb_id_window u_window (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .data_mode_i       (!trigger_mode),
+      .window_i          (cfg_i.id_window),
+      .class_ports_i     (class_ports),
+      .fetch_id_i        (header_2_q.hdr.event_id),
+      .compare_id_i      (header_3_q.hdr.event_id),
+      .compare_port_i    (header_3_q.hdr.port),
+      .compare_cls_i     (header_3_q.hdr.cls),
+      .header_valid_i    (header_valid),
+      .header_i          (header_4_q.hdr),
+      .header_expected_i (header_expected),
+      .header_hit_i      (header_hit),
+      .accept_moves_i    (accept_valid && trigger_mode),
+      .accept_processed_i(accept_processed),
+      .newest_i          (newest_i),
+      .agree_wait_o      (agree_wait),
+      .out_of_window_o   (out_of_window),
+      .header_moves_o    (header_moves),
+      .wake_count_o      (wake_count),
+      .wait_wake_count_o (wait_wake_count)
+  );
+
   // Decide the header and the accept
   assign query_handle_o = header_found.entry.handle;
 
   evb_id_decide u_decide (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i),
-      .header_valid_i      (header_valid),
-      .header_i            (header_4_q.hdr),
-      .header_found_i      (header_found),
-      .accept_valid_i      (accept_valid),
-      .accept_cls_i        (accept_decide.cls),
-      .accept_id_i         (accept_decide.event_id),
-      .accept_found_i      (accept_found),
-      .watermark_i         (watermark_i),
-      .newest_open_i       (newest_open_i),
-      .newest_accepted_i   (newest_accepted_i),
-      .newest_processed_i  (newest_processed_i),
-      .query_closed_i      (query_closed_i),
-      .query_seen_i        (query_seen_i),
-      .admissible_i        (admissible),
-      .place_available_i   (place_available),
-      .pool_head_i         (pool_head_i),
-      .accepted_total_i    (accepted_total_q),
-      .release_count_i     (release_count_q[WakeDelay-1]),
-      .response_o          (response),
-      .header_cls_o        (header_cls),
-      .grant_truncated_o   (grant_truncated),
-      .share_return_cells_o(share_return_cells),
-      .header_open_o       (header_open),
-      .header_join_o       (header_join),
-      .header_drop_event_o (header_drop_event),
-      .header_orphan_o     (header_orphan),
-      .out_of_order_open_o (out_of_order_open),
-      .out_of_order_full_o (out_of_order_full),
-      .accept_open_o       (accept_open),
-      .accept_drop_event_o (accept_drop_event),
-      .accept_wait_o       (accept_wait),
-      .accept_reject_o     (accept_reject)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i),
+      .header_valid_i        (header_valid),
+      .header_i              (header_4_q.hdr),
+      .header_found_i        (header_found),
+      .accept_valid_i        (accept_valid),
+      .accept_cls_i          (accept_decide.cls),
+      .accept_id_i           (accept_decide.event_id),
+      .accept_found_i        (accept_found),
+      .watermark_i           (watermark_i),
+      .newest_open_i         (newest_open_i),
+      .newest_accepted_i     (newest_accepted_i),
+      .newest_processed_i    (newest_processed_i),
+      .query_closed_i        (query_closed_i),
+      .query_seen_i          (query_seen_i),
+      .admissible_i          (admissible),
+      .place_available_i     (place_available),
+      .pool_head_i           (pool_head_i),
+      .agree_wait_i          (agree_wait),
+      .out_of_window_i       (out_of_window),
+      .wake_count_i          (wake_count),
+      .wait_wake_count_i     (wait_wake_count),
+      .release_count_i       (release_count_q[WakeDelay-1]),
+      .response_o            (response),
+      .header_cls_o          (header_cls),
+      .grant_truncated_o     (grant_truncated),
+      .share_return_cells_o  (share_return_cells),
+      .header_open_o         (header_open),
+      .header_join_o         (header_join),
+      .header_drop_event_o   (header_drop_event),
+      .header_orphan_o       (header_orphan),
+      .header_out_of_window_o(header_out_of_window),
+      .header_expected_o     (header_expected),
+      .out_of_order_open_o   (out_of_order_open),
+      .out_of_order_full_o   (out_of_order_full),
+      .accept_open_o         (accept_open),
+      .accept_drop_event_o   (accept_drop_event),
+      .accept_wait_o         (accept_wait),
+      .accept_reject_o       (accept_reject)
   );
 
   assign accept_processed = accept_valid && !accept_wait;
@@ -425,8 +472,10 @@ module evb_id_lane
       };
 
   // Watermark requests
-  assign seen_valid_o = {accept_valid, header_valid};
-  assign seen_id_o = {accept_decide.event_id, header_4_q.hdr.event_id};
+  // Only accepts move the newest ID in trigger-driven mode and only judged headers in
+  // data-driven mode, so the lane gives the watermarks one ID per cycle.
+  assign seen_valid_o = trigger_mode ? accept_valid : header_moves;
+  assign seen_id_o = trigger_mode ? accept_decide.event_id : header_4_q.hdr.event_id;
   assign processed_valid_o = accept_processed && trigger_mode;
   assign processed_id_o = accept_decide.event_id;
   assign accepted_valid_o = accept_open;
@@ -464,18 +513,16 @@ module evb_id_lane
     end
   end
 
-  // Counters for retry wake-ups
+  // Delay the release count for retry wake-ups
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_total_q <= '0;
-      release_count_q  <= '0;
+      release_count_q <= '0;
     end else begin
-      accepted_total_q <= accepted_total_q + wake_count_t'(accept_processed);
-      release_count_q  <= {release_count_q[WakeDelay-2:0], release_count_i};
+      release_count_q <= {release_count_q[WakeDelay-2:0], release_count_i};
     end
   end
 
-  assign accept_count_o = accepted_total_q;
+  assign accept_count_o = wake_count;
 
   // Registered results
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,9 +576,9 @@ module evb_id_lane
           location: table_write.location
       };
 
-      orphan_err_valid_q <= header_orphan;
+      orphan_err_valid_q <= header_orphan || header_out_of_window;
       orphan_err_q <= '{
-          kind: ErrOrphan,
+          kind: header_orphan ? ErrOrphan : ErrOutOfWindow,
           cls: header_4_q.hdr.cls,
           port: header_4_q.hdr.port,
           missing: '0,
@@ -559,6 +606,7 @@ module evb_id_lane
       stat_q.refused <= header_drop_event;
       stat_q.out_of_order_open <= out_of_order_open;
       stat_q.out_of_order_full <= out_of_order_full;
+      stat_q.out_of_window <= header_out_of_window;
       stat_q.header_cls <= header_cls;
       stat_q.accept_received <= accept_processed;
       stat_q.accept_rejected <= accept_reject;
@@ -592,5 +640,9 @@ module evb_id_lane
   `EVB_ASSERT(HeaderAnswered, hdr_valid_i && hdr_ready_o |-> ##5 rsp_valid_o)
   `EVB_ASSERT(OpenHasHandle, event_open |-> pool_head_valid_i)
   `EVB_ASSERT(DropWithoutOpen, !(event_open && event_drop))
+  `EVB_ASSERT(OneHeaderRecord, !(header_orphan && header_out_of_window))
+  `EVB_ASSERT(
+      WindowInRange,
+      cfg_i.invalid || (cfg_i.id_window != '0 && cfg_i.id_window <= id_window_t'(IdWindowMax)))
 
 endmodule

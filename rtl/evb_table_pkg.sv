@@ -93,6 +93,13 @@ package evb_table_pkg;
     event_id_t id;
   } id_reg_t;
 
+  // Event ID with the port that sent it
+  typedef struct packed {
+    logic      valid;
+    port_t     port;
+    event_id_t id;
+  } id_mark_t;
+
   // Open of a handle, as the ID lane decides it
   typedef struct packed {
     handle_t handle;

@@ -6,7 +6,7 @@ module evb_watermarks
   import evb_pkg::*;
   import evb_table_pkg::*;
 #(
-    parameter int unsigned NumSeen = 2,
+    parameter int unsigned NumSeen = 1,
     parameter int unsigned NumWatermarkSources = 3
 ) (
     input logic clk_i,
@@ -34,6 +34,7 @@ module evb_watermarks
     output id_reg_t [NumClasses-1:0] newest_open_o,
     output id_reg_t [NumClasses-1:0] newest_accepted_o,
     output id_reg_t                  newest_processed_o,
+    output id_reg_t                  newest_o,
 
     // Quarters left two and three behind by the newest ID seen
     output quarter_mask_t expire_quarters_o
@@ -108,8 +109,8 @@ module evb_watermarks
     return mask;
   endfunction
 
-  // Track the newest ID of any header or accept
-  // Each step is under half the ID space, but two steps in one cycle can go
+  // Track the newest ID of the judged headers and accepts
+  // Each step is under half the ID space, but several steps in one cycle can go
   // round it, so the quarters are marked after every step and not only at the
   // end of the cycle.
   always_comb begin
@@ -189,6 +190,7 @@ module evb_watermarks
   assign newest_open_o = newest_open_q;
   assign newest_accepted_o = newest_accepted_q;
   assign newest_processed_o = newest_processed_q;
+  assign newest_o = newest_seen_q;
   assign expire_quarters_o = expire_q;
 
   // Registers never move backwards
