@@ -156,16 +156,19 @@ header (cycle 0) or the issue of an accept.
      - Hash the ID to its set and read the tag row.
    * - 2
      - 1
-     - Wait for the RAM.
+     - Wait for the RAM. Add and subtract ``ID_WINDOW`` to and from the header
+       ID.
    * - 3
      - 2
      - Patch the row with the last three row writes, compare the four ways and
        the overflow entries, and compare the ID and set with the table write of
-       the cycle.
+       the cycle. Compare the header ID with the newest ID, the jump candidate
+       and the header being decided.
    * - 4
      - 3
-     - Decide against the handle state, the watermarks, the way state and the
-       table write of the cycle before, then update the flops.
+     - Decide against the handle state, the watermarks, the window flags, the
+       way state and the table write of the cycle before, then update the
+       flops.
    * - 5
      - 4
      - Write the tag row and answer the header.
@@ -190,17 +193,18 @@ and the out-of-order places change at the end of the decide cycle, so the next
 decide sees them without a bypass. A retire is a direct write of the way
 state. Only the opening lane of the building mode writes rows.
 
-A tombstone keeps the top two bits of its ID (its quarter of the ID space)
-in the way state. The newest ID moves in two steps per cycle, first by the
-header and then by the accept, and each step is less than 2^31. After each
-step the watermark block marks the two quarters that are two and three
-quarters behind the new value, and registers the marks. In the next cycle
-every tombstone in a marked quarter becomes free, and a retire or a lossy
-drop into a marked quarter writes a free way instead of a tombstone. The
-first step that takes the newest ID two quarters past a tombstone's quarter
-comes no later than a move of 2^31 past its ID, and the newest ID cannot come
-round to that ID without such a step, so a returning ID meets no stale
-tombstone. The lookup needs no change, because a freed way is a miss.
+A tombstone keeps the top two bits of its ID (its quarter of the ID space) in
+the way state. The newest ID moves at most one step per cycle, by the accept
+in trigger-driven mode and by the judged header in data-driven mode, and each
+step is less than 2^31. After each step the watermark block marks the two
+quarters that are two and three quarters behind the new value, and registers
+the marks. In the next cycle every tombstone in a marked quarter becomes free,
+and a retire or a lossy drop into a marked quarter writes a free way instead
+of a tombstone. The first step that takes the newest ID two quarters past a
+tombstone's quarter comes no later than a move of 2^31 past its ID, and the
+newest ID cannot come round to that ID without such a step, so a returning ID
+meets no stale tombstone. The lookup needs no change, because a freed way is a
+miss.
 
 The lane is split into these modules:
 
@@ -212,7 +216,8 @@ The lane is split into these modules:
      - Contents
    * - ``evb_id_lane``
      - Header stages, table and row writes with their history, handle and
-       pool updates, watermark requests, wake-up counters, registered results.
+       pool updates, watermark requests, release count delay, registered
+       results.
    * - ``evb_id_lookup`` (x2)
      - One tag RAM copy, the row patches, the compare of ways and overflow
        entries, and the correction by the table write.
@@ -225,6 +230,9 @@ The lane is split into these modules:
        place credits.
    * - ``evb_id_decide``
      - Decisions on the header and the accept, grant and port check per class.
+   * - ``evb_id_window``
+     - Jump candidate, the window compares of the compare stage and their
+       forwarding, the window verdict, and the wake count of held headers.
 
 The decide stage registers its open and join of a handle, and the handle's
 flags (in use, closed, seen ports, truncated, mismatch) take them one cycle
@@ -260,12 +268,45 @@ sees the counter move. ``OUT_OF_ORDER_FULL`` is counted for every refused
 header that found no place for its class, whether or not space was also
 short.
 
+The header ID window is decided from one-bit flags, so the decide stage holds
+no 32-bit compare for it. In header cycle 2 the lane registers the ID minus
+and plus ``ID_WINDOW``. In cycle 3 it compares the ID and these two copies
+with three references: the newest ID, the jump candidate, and the header in
+the decide stage. For each reference it registers whether the header is newer,
+beyond the window, more than 2^30 ahead, confirms it as a candidate, is the
+same ID from the same port, or has reached it. While a header is in cycle 3,
+the header ahead of it is decided and can move the newest ID to its own ID or
+become the candidate. The lane registers which it did, and the next decide
+takes the flags against that header instead of those against the old register.
+In data-driven mode only judged headers move the newest ID, so the header one
+cycle ahead is the only value to forward. Assertions compare the selected
+flags with flags computed from the current registers.
+
+A header forgets the candidate in the cycle in which it moves the newest ID
+to or past it. In trigger-driven mode an accept can reach the candidate, and
+a compare of the two registers forgets it one cycle later. No header is
+judged against the candidate in that mode, so the delay is not seen.
+
+While there is no newest ID the candidate register holds the header waiting
+for agreement. The wake count that held ports compare with
+(``accept_count_o``) steps for every processed accept, for every change of
+the waiting header and when the newest ID is set, so it can step by up to
+three in one cycle. A waiting header is answered with the count after its
+own step, so its port does not wake on its own answer. An out-of-window
+header makes its error record through the orphan record's slot, because a
+header is never both.
+
+Every open also steps the release counter. The admission flag of a class
+with room for one event is down in every other cycle, so of two headers of
+one new event in consecutive cycles the first can be refused and the second
+open the event. The first port must then send its header again to join the
+event, and no cell or handle may be released before the event times out.
+
 A class's watermark and newest accepted and opened IDs are cleared when they
-fall more than 2^30 behind the newest ID of any header or accept. One class
-is checked per cycle, which is far faster than IDs can advance by 2^30. The
-newest processed accept, which decides whether a header waits for its accept,
-is checked the same way in every cycle. An advance in the same cycle wins
-over the clear.
+fall more than 2^30 behind the newest ID. One class is checked per cycle,
+which is far faster than IDs can advance by 2^30. The newest processed accept,
+which decides whether a header waits for its accept, is checked the same way
+in every cycle. An advance in the same cycle wins over the clear.
 
 A handle returns to its free list when the event is closed, every accepted
 port has closed, the scheduler has released it, and the walker has finished
