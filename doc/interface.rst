@@ -508,7 +508,7 @@ classes other than itself that hold no place. A header that would open an
 out-of-order event without a place is refused as an open is refused for space
 (see `Admission`_). A lossless class answers retry, and its port sends the
 header again once an out-of-order place, cells, a handle or a table entry
-have been released after the refusal. The header is then judged again, and
+have been released, or another event has opened, after the refusal. The header is then judged again, and
 it can have become late in the meantime. A lossy class drops the whole event,
 and later fragments of the event are dropped as for any refused lossy event.
 
@@ -696,7 +696,9 @@ A refused open depends on the class:
 * Lossless, trigger-driven: the accept waits at the head of the trigger FIFO
   until it can open. ``trig_tready_o`` drops once the FIFO is full.
 * Lossless, data-driven: the header is answered retry and its port stops
-  until cells, a handle or a table entry are released.
+  until cells, a handle or a table entry are released or another event
+  opens. An open wakes it because the header can belong to the event that
+  opened, and its port must then join it before the close.
 * Lossy: the whole event is dropped. Its fragments are dropped and counted,
   and the event is counted as refused. A lossy class never sends part of an
   event because of space.
