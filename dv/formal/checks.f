@@ -8,3 +8,4 @@ dv/formal/evb_rr_arb_check.sv
 dv/formal/evb_sched_check.sv
 dv/formal/evb_timeout_check.sv
 dv/formal/evb_drr_check.sv
+dv/formal/evb_id_window_check.sv
