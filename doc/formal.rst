@@ -714,6 +714,226 @@ when each total is proved in a job of its own.
 The timeout bounds are small. A fault that needs a longer timeout, more than
 a few opens or a reuse of a handle late in a run is not covered by them.
 
+Header ID window
+----------------
+
+The checker ``evb_id_window_check`` is bound into ``evb_id_window`` by
+``dv/formal/evb_id_window_bind.sv``. It keeps a jump candidate of its own,
+built from the rules of the interface specification (section "Header ID
+window"), and judges every data-driven header that misses the table against
+that candidate and the newest ID: out of window, waiting for agreement, or
+judged, and whether it confirms the candidate. Beside the ports it reads the
+candidate register of the window, its confirm term and the two flags that
+select the compare results forwarded from the header decided in the previous
+cycle.
+
+The newest ID lives in ``evb_watermarks``. In the proof the checker holds a
+copy of that unit and feeds it as the ID lane does: with the headers that the
+window lets move the newest ID in data-driven mode, and with accepts of free
+IDs in trigger-driven mode. The window reads the output of that copy, so the
+properties on the newest ID are proved on the window and the register
+together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Statement
+   * - ``NewestStepBounded``
+     - In data-driven mode the newest ID moves forward by at most 2^30 in one
+       cycle.
+   * - ``NewestStepWithinWindow``
+     - In data-driven mode the newest ID moves forward by more than
+       ``ID_WINDOW`` only in the cycle after a header that confirmed the
+       candidate.
+   * - ``NewestHeldUnlessJudged``
+     - In data-driven mode the newest ID changes only in the cycle after a
+       judged header. Headers that are out of window, wait for agreement or
+       are not expected by their class, and every accept, leave it unchanged.
+   * - ``NewestTakesJudgedHeader``
+     - A judged header moves the newest ID to its own ID if that is newer,
+       and sets it if none is set.
+   * - ``NewestHeldInTriggerMode``
+     - In trigger-driven mode only accepts move the newest ID. This check runs
+       in simulation only, because the proof feeds the register by the same
+       choice of source as the lane.
+   * - ``ConfirmByRule``, ``WaitByRule``, ``OutOfWindowByRule``,
+       ``MovesOnlyJudged``
+     - The confirm, wait, out-of-window and move results of the window for a
+       header that misses the table are those of the rules.
+   * - ``OwnPortConfirm``
+     - A header confirms a candidate of its own port only if its class field
+       names a class that expects exactly one enabled port, and only with an
+       ID 1 to ``ID_WINDOW`` newer than the candidate.
+   * - ``CandidateClearedAtReset``, ``CandidateClearedAtRunStart``,
+       ``ConfirmedCandidateCleared``
+     - No candidate is held in the first cycle after a reset or a run start,
+       or after a header that confirmed it. A confirming header that is more
+       than 2^30 ahead is out of window and becomes the candidate instead.
+   * - ``CandidateAhead``
+     - In data-driven mode the candidate is always newer than the newest ID.
+   * - ``CandidateByRule``
+     - The candidate of the window equals that of the checker, once a
+       candidate that the newest ID has reached is dropped from both.
+   * - ``NewestForwardIsHeader``, ``CandidateForwardIsHeader``
+     - Whenever the window takes forwarded compare results, the header
+       decided in the previous cycle is the newest ID or the candidate. The
+       induction needs these two, because a wrong forward would otherwise
+       repeat itself from one header to the next.
+
+The proof assumes the following of the ID lane and the rest of the table:
+
+* The decided header is the compare-stage header of the previous cycle (ID,
+  port and class), which is the fetch-stage header of the cycle before.
+* A header is decided only once its three lane stages lie after the last
+  reset and run start and within one configuration of the window, with an
+  ``ID_WINDOW`` of 1 to 2^29. The configuration is applied only while the
+  block is drained, and any other window makes it invalid.
+* Accepts move the newest ID in trigger-driven mode only, and every
+  processed accept of that mode moves it.
+* A header that hits an open or remembered event has an ID no newer than the
+  newest ID, which is set. Such an event was opened by a header or accept that
+  moved the newest ID.
+* A header that misses the table is expected exactly when its port is among
+  the enabled expected ports of its class field.
+
+IDs, ports, classes, the hit and expiry flags, resets, run starts and
+configuration changes between headers are otherwise free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 18 12 20
+
+   * - Job
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``id_window_prove``
+     - k-induction (smtbmc, Yices)
+     - induction, k = 4
+     - pass
+     - 53 to 83 s
+   * - ``id_window_cover``
+     - cover (smtbmc, Yices)
+     - 12 cycles
+     - all 13 reached
+     - 5 s
+
+Both jobs are listed in ``dv/formal/ci_proofs.txt``. The times come from the
+same shared machine as the other results, with one other job running. The
+covers show that the proof reaches every case it judges. The cycle is
+counted from reset, and the first header can be decided in cycle 4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Cover
+     - Case
+     - Cycle
+   * - ``CoverBeyondWindow``
+     - A header more than ``ID_WINDOW`` ahead without confirmation is out of
+       window.
+     - 4
+   * - ``CoverDistantConfirms``
+     - A header more than 2^30 ahead is out of window although it confirms.
+     - 5
+   * - ``CoverJumpOtherPortNewer``, ``CoverJumpOtherPortOlder``
+     - A header of another port confirms with an ID newer, or older, than
+       the candidate and moves the newest ID past the window.
+     - 5
+   * - ``CoverJumpOwnPort``
+     - A header of a one-port class confirms a candidate of its own port.
+     - 5
+   * - ``CoverOwnPortRefused``
+     - A newer header of the candidate's port within the window does not
+       confirm, because its class expects more than one port.
+     - 5
+   * - ``CoverAgreementWait``, ``CoverAgreement``
+     - With no newest ID, a header waits and replaces a candidate, and a
+       header confirms and sets the newest ID.
+     - 5
+   * - ``CoverExpiry``
+     - With no newest ID, a header sent again after ``ORPHAN_WAIT`` is judged
+       without confirmation.
+     - 4
+   * - ``CoverCandidateForgotten``, ``CoverRunStartClears``
+     - The newest ID reaches a held candidate, and a run start meets one.
+     - 6, 5
+   * - ``CoverWideJump``, ``CoverHeaderRunJump``
+     - The newest ID moves by more than the window after a confirmation, in
+       the second cover in a run of headers alone.
+     - 6, 7
+
+Each property was shown to fail by planting one fault in a copy of the
+window and running the job as a bounded check of 10 cycles with every other
+assertion removed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 32 12
+
+   * - Fault
+     - Failed assertion
+     - Cycle
+   * - No window term in the out-of-window verdict
+     - ``NewestStepWithinWindow``, ``OutOfWindowByRule``
+     - 5, 4
+   * - No 2^30 term in the out-of-window verdict
+     - ``NewestStepBounded``
+     - 6
+   * - A waiting header, an out-of-window header or a header not expected by
+       its class counts as judged (three faults)
+     - ``NewestHeldUnlessJudged``
+     - 5
+   * - A header that sets the newest ID does not move it
+     - ``NewestTakesJudgedHeader``
+     - 5
+   * - A header of trigger-driven mode counts as judged
+     - ``MovesOnlyJudged``
+     - 4
+   * - Own-port confirmation for any class, with an ID not newer, or with no
+       upper limit (three faults)
+     - ``OwnPortConfirm``, ``ConfirmByRule``
+     - 5
+   * - A header sent again after the wait still waits
+     - ``WaitByRule``
+     - 4
+   * - A run start keeps the candidate
+     - ``CandidateClearedAtRunStart``, ``CandidateByRule``
+     - 6
+   * - A confirmation keeps the candidate
+     - ``ConfirmedCandidateCleared``
+     - 6
+   * - The candidate leaves reset valid
+     - ``CandidateClearedAtReset``
+     - 1
+   * - A header that passes the candidate does not forget it
+     - ``CandidateAhead``
+     - 6
+   * - The forward flags set for a header that did not move the newest ID
+       or did not become the candidate (two faults)
+     - ``NewestForwardIsHeader``, ``CandidateForwardIsHeader``
+     - 5
+
+In simulation the checker runs in the event table tests and the top-level
+tests. There, a fault in the ID lane that let trigger-driven headers move
+the newest ID failed ``NewestHeldInTriggerMode`` in a test that otherwise
+passed, and one that let data-driven accepts move it failed
+``NewestHeldUnlessJudged``.
+
+The checker does not cover the following:
+
+* The wake count and the count that a waiting header is answered with.
+* The order in which headers of different ports reach the window, and the
+  bound of 12 cycles to the answer. Both belong to the ID lane.
+* The assumptions above, none of which is proved for ``evb_id_lane`` or
+  ``evb_id_decide``.
+* The other registers of ``evb_watermarks`` and the clearing of registers
+  that lag the newest ID.
+
 Simulation
 ----------
 
@@ -734,11 +954,11 @@ concurrent assertions under the simulator:
    * - ``egress``, ``egress_reduced``
      - FIFO
    * - ``event_table``, ``event_table_reduced``, ``event_table_formal``
-     - handle pool
+     - handle pool, header ID window
    * - ``timeout``
      - close commit
    * - ``tb``
-     - block properties (``dv/formal/top_checks.f``)
+     - block properties and header ID window (``dv/formal/top_checks.f``)
 
 The row placement check of a bank grows with the square of the bank size, so
 it runs only where a bank holds 16 rows or fewer. The other bank checks run at
