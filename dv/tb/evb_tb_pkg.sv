@@ -11,6 +11,12 @@ package evb_tb_pkg;
   // Input duty and output rate targets hold for the full build only
   localparam bit FullBuild = NumPorts == 16 && NumCells == 32768 && NumHandles == 512;
 
+  // Header ID window register, statistic and record type
+  localparam logic [11:0] IdWindowRegister = 12'h130;
+  localparam logic [11:0] OutOfWindowStatistic = 12'h5A8;
+  localparam int unsigned OutOfWindowRecord = 6;
+  localparam logic [31:0] IdWindowLargest = 32'h2000_0000;
+
   // Seeded generator
   class tb_rng;
     bit [63:0] state;
@@ -256,6 +262,15 @@ package evb_tb_pkg;
       index   = 0;
     endfunction
   endclass
+
+  // One error record as popped, with the cycle it was queued in testbench time
+  typedef struct {
+    int kind;
+    int cls;
+    int port;
+    bit [31:0] event_id;
+    longint queued;
+  } tb_record_t;
 
   // One trigger accept waiting to be sent
   typedef struct {

@@ -704,6 +704,7 @@ task automatic test_timeout_long();
   set_class(1, class_ctrl(1, 0, PolicyModulo, 1), 32'h3, Long);
   timeout_check_enable = 1'b1;
   wait_cycles(8);
+  start_run_agreed(32'd69, 0, NumPorts'(32'h3));
   frag  = plan_fragment(0, 32'd70, 0, 70, 8);
   frag  = plan_fragment(0, 32'd71, 1, 71, 8);
   start = cycle;
@@ -923,6 +924,9 @@ task automatic test_class_field();
   err_poll_gap = 16;
   wait_cycles(8);
 
+  // Start the run on both ports, so that port 0 opens each event alone
+  start_run_agreed(32'd450, 0, NumPorts'(32'h3));
+
   // Open each event from port 0 in class 0, then send port 1 with another class field
   for (int k = 0; k < 2; k++) begin
     note($sformatf("event %0d: port 1 sends class field %0d after the open", 451 + k, k == 0 ? 2 : 1
@@ -997,7 +1001,7 @@ endtask
 // Out-of-order opens across the 32-bit wrap of the event ID
 task automatic test_id_order_wrap_loss();
   localparam int unsigned Timeout = 2000;
-  bit [31:0] steps[3];
+  bit [31:0] steps[6];
   bit [31:0] lost_ids[4];
   bit [31:0] newest;
   logic [15:0] ports;
@@ -1016,10 +1020,14 @@ task automatic test_id_order_wrap_loss();
   // are late.
   set_class(0, class_ctrl(1, 1, PolicyModulo, 1), 32'hF, Timeout, 1);
 
-  // Step the watermark towards the wrap
-  steps = '{32'h4000_0000, 32'h8000_0000, 32'hC000_0000};
-  foreach (steps[i]) plan_event(steps[i], 0, 32'hF, 0, 4, random_bcid());
-  wait_drained();
+  // Step the watermark towards the wrap, one event at a time, with each step
+  // and the one to event 0x2 within the widest ID window
+  set_id_window(IdWindowLargest);
+  foreach (steps[i]) begin
+    steps[i] = 32'h4000_0010 + 32'(i) * IdWindowLargest;
+    plan_event(steps[i], 0, 32'hF, 0, 4, random_bcid());
+    wait_drained();
+  end
 
   // Open 0x2 from port 0, then send the older events from the other ports
   lost_ids = '{32'hFFFF_FFFE, 32'hFFFF_FFFF, 32'h0, 32'h1};
@@ -1091,6 +1099,7 @@ task automatic test_id_order_full_lossless();
   newest = 32'd100;
   note("lossless class, eight out-of-order events held, port 1 waits with the ninth");
   plan_out_of_order_setup(class_ctrl(1, 1, PolicyModulo, 1), Timeout);
+  start_run_agreed(32'd9, 0, NumPorts'(32'h3));
   start = cycle + 100;
   plan_out_of_order_set(start, newest, ninth);
   frag = plan_fragment(1, newest, 0, 1, 6);
@@ -1156,6 +1165,7 @@ task automatic test_id_order_full_lossy();
   newest = 32'd100;
   note("lossy class, eight out-of-order events held, the ninth is dropped");
   plan_out_of_order_setup(class_ctrl(0, 1, PolicyModulo, 0), 60_000);
+  start_run_agreed(32'd9, 0, NumPorts'(32'h3));
   start = cycle + 100;
   plan_out_of_order_set(start, newest, ninth);
 
@@ -1471,4 +1481,99 @@ task automatic test_memory_errors();
   set_class(0, class_ctrl(1, 0, PolicyModulo, 1), 32'hF, 60_000);
   plan_gap_max = 8;
   for (int e = 10; e < 50; e++) plan_event(32'(e), 0, 32'hF, 0, 300, random_bcid());
+endtask
+
+// Lossless accepts that wait for admission past ORPHAN_WAIT while their fragments arrive
+task automatic test_late_accept();
+  localparam int unsigned Holders = 8;
+  localparam int unsigned LateEvents = 4;
+  localparam int unsigned Timeout = 4000;
+  localparam int unsigned Latency = 200;
+  localparam int unsigned FragmentLag = 200;
+  localparam bit [31:0] HolderBase = 32'd100;
+  localparam bit [31:0] LateBase = HolderBase + Holders;
+  int unsigned share;
+  int unsigned max_event;
+  int index;
+  int bcid;
+  int popped;
+  int opened_later;
+  longint orphan_queued;
+  longint timeout_queued;
+  longint open_earliest;
+  bit [31:0] event_id;
+  tb_frag frag;
+
+  // Size the share so that the holders reserve the whole buffer
+  share = NumCells / (NumPorts * Holders);
+  if (share > 256) share = 256;
+  max_event = share * NumPorts;
+  note($sformatf(
+       "trigger-driven lossless class of %0d cells per event, %0d holders, no headroom, accept latency %0d",
+       max_event,
+       Holders,
+       Latency
+       ));
+  cfg_write(RegMode, 32'h0);
+  set_class(0, class_ctrl(1, 0, PolicyModulo, 0), AllPorts, Timeout, share, NumCells);
+  for (int c = 1; c < NumClasses; c++)
+    set_class(c, class_ctrl(1, 0, PolicyModulo, 1), 32'h0, 60_000, 1);
+  cfg_write(AddrXoffCells, max_event);
+  cfg_write(AddrXonCells, 2 * max_event);
+  cfg_write(RegHeadroomCells, 0);
+  accept_latency = Latency;
+  err_poll_gap = 64;
+  wait_cycles(8);
+
+  // Open holders by their accepts alone, which reserve every cell until they time out
+  for (int k = 0; k < int'(Holders); k++) void'(add_accept(HolderBase + 32'(k), 0, random_bcid()));
+
+  // Send the accepts that BUSY stops too late, each with fragments on its own
+  // ports. The fragments start well after their accept was taken, so only
+  // the wait for admission can make them orphans.
+  for (int j = 0; j < int'(LateEvents); j++) begin
+    event_id = LateBase + 32'(j);
+    bcid = random_bcid();
+    index = add_accept(event_id, 0, bcid);
+    for (int p = j; p < NumPorts; p += int'(LateEvents)) begin
+      frag = plan_fragment(p, event_id, 0, bcid, rng.range(0, 16), index);
+      frag.accept_delay = int'(FragmentLag);
+    end
+  end
+  wait_drained();
+  err_poll_enable = 1'b0;
+  apb_lock();
+  apb_locked = 1'b0;
+  do drain_records(popped); while (popped > 0);
+  err_poll_enable = 1'b1;
+
+  // Find the orphans whose accept opened their event later. The open lies no
+  // earlier than the timeout record less the timeout, the close allowance
+  // and the open allowance.
+  opened_later = 0;
+  for (int j = 0; j < int'(LateEvents); j++) begin
+    event_id = LateBase + 32'(j);
+    orphan_queued = -1;
+    timeout_queued = -1;
+    foreach (record_log[i]) begin
+      if (record_log[i].event_id != event_id) continue;
+      if (record_log[i].kind == RecordOrphan && orphan_queued < 0)
+        orphan_queued = record_log[i].queued;
+      if (record_log[i].kind == ErrTimeoutDiscarded) timeout_queued = record_log[i].queued;
+    end
+    open_earliest = timeout_queued - Timeout - TimeoutSlack - OpenSlack;
+    if (orphan_queued >= 0 && timeout_queued >= 0 && open_earliest > orphan_queued) begin
+      opened_later++;
+      note($sformatf("event %0d: orphan record at %0d, opened from %0d, timeout record at %0d",
+                     event_id, orphan_queued, open_earliest, timeout_queued));
+    end else begin
+      note($sformatf("event %0d: orphan record at %0d, timeout record at %0d", event_id,
+                     orphan_queued, timeout_queued));
+    end
+  end
+  $display("FIGURE late_accept_orphans_opened_later %0d target>=1 %s", opened_later,
+           opened_later >= 1 ? "PASS" : "FAIL");
+  if (opened_later == 0)
+    tb_fail("no orphan record was followed by the open of its event by a waiting accept");
+  accept_latency = 0;
 endtask

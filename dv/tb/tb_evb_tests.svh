@@ -160,16 +160,19 @@ endtask
 // ID order across the 32-bit wrap
 task automatic test_id_order();
   bit [31:0] event_id;
-  bit [31:0] steps[3];
   tb_frag frag;
   note("ID-ordered class from 0xFFFFFFF0 to 0x10 with skewed ports");
   set_class(0, class_ctrl(1, 1, PolicyModulo, 1), AllPorts, 60_000);
   cfg_write(RegDestEnable, 32'h3);
+  set_id_window(IdWindowLargest);
 
-  // Step the watermark towards the wrap so that the first ID is newer
-  steps = '{32'h4000_0000, 32'h8000_0000, 32'hC000_0000};
-  foreach (steps[i]) plan_event(steps[i], 0, AllPorts, 0, 4, random_bcid());
-  wait_drained();
+  // Step the watermark towards the wrap so that the first ID is newer. Each
+  // step lies within the widest ID window, and each event drains before the
+  // next, so that the events in flight never span more than 2^30 IDs.
+  for (event_id = 32'h4000_0000; event_id != 32'h0000_0000; event_id += IdWindowLargest) begin
+    plan_event(event_id, 0, AllPorts, 0, 4, random_bcid());
+    wait_drained();
+  end
   note("watermark stepped, sending across the wrap");
 
   event_id = 32'hFFFF_FFF0;
@@ -299,6 +302,7 @@ task automatic test_timeout(bit forward);
   set_class(0, class_ctrl(1, 0, PolicyModulo, forward), AllPorts, ShortestTimeout);
   err_poll_gap = 4;
   timeout_check_enable = 1'b1;
+  start_run_agreed(32'd9, 0, enabled);
   for (int e = 0; e < events; e++) begin
     bcid  = random_bcid();
     ports = enabled;
@@ -337,6 +341,7 @@ task automatic test_race();
   bit [31:0] event_id;
   note("last fragment around the deadline, forward partial");
   set_class(0, class_ctrl(1, 0, PolicyModulo, 1), 32'h3, ShortestTimeout);
+  start_run_agreed(32'd299, 0, NumPorts'(32'h3));
   offsets = 34;
   start   = cycle + 100;
   for (int k = 0; k < offsets; k++) begin
@@ -379,6 +384,7 @@ task automatic test_late_after_timeout();
   note("fragments after their event timed out");
   set_class(0, class_ctrl(1, 0, PolicyModulo, 0), 32'h3, ShortestTimeout);
   set_class(1, class_ctrl(1, 0, PolicyModulo, 1), 32'h3, ShortestTimeout);
+  start_run_agreed(32'd699, 0, NumPorts'(32'h3));
   start = cycle + 100;
   for (int k = 0; k < 12; k++) begin
     event_id = 32'(700 + k);
@@ -975,8 +981,9 @@ task automatic test_class_reserve();
   logic [31:0] value;
   tb_frag frag;
 
+  // Port 0 starts alone, so its first header waits ORPHAN_WAIT for agreement
   events = int'(NumHandles);
-  late_start = events * (FragWords + 4) + 2000;
+  late_start = events * (FragWords + 4) + 2000 + int'(OrphanWaitReset);
   note($sformatf("class 0 on ports 0 and 1, class 1 on port 1, %0d events from port 0", events));
   cfg_write(RegPortEnable, 32'h3);
   set_class(0, class_ctrl(1, 0, PolicyModulo, 1), 32'h3, Timeout, 1);
@@ -1123,8 +1130,10 @@ task automatic test_watermark_reset();
   int index;
   int bcid;
   logic [15:0] all;
+  bit [31:0] steps[4];
 
   all = 16'(AllPorts);
+  steps = '{32'hA800_0000, 32'hC000_0000, 32'hD800_0000, 32'hF000_0000};
 
   // Open the first accept after reset at a high ID
   note("trigger-driven: first accept after reset at 0x90000000");
@@ -1150,8 +1159,10 @@ task automatic test_watermark_reset();
   note($sformatf("reset in mid-run after %0d events", events_out));
   reset_between_phases(5);
 
-  // Send IDs older than the last run's newest, in data-driven mode
+  // Send IDs older than the last run's newest, in data-driven mode, with
+  // the widest ID window for the steps of the next phase
   note("data-driven after reset: IDs below the previous run");
+  set_id_window(IdWindowLargest);
   plan_gap_max = 0;
   plan_event(32'h8FFF_F000, 0, AllPorts, 0, 16, random_bcid());
   plan_event(32'h8FFF_F100, 2, AllPorts, 0, 16, random_bcid());
@@ -1159,15 +1170,16 @@ task automatic test_watermark_reset();
   expect_sent(32'h8FFF_F000, 1'b0, all);
   expect_sent(32'h8FFF_F100, 1'b0, all);
 
-  // Step class 0 across the ID range while class 2 stays idle
+  // Step class 0 across the ID range while class 2 stays idle, one event at
+  // a time and each step within the widest ID window
   note("class 0 steps to 0xF0000000 while class 2 idles");
-  plan_event(32'hC000_0000, 0, AllPorts, 0, 16, random_bcid());
-  plan_event(32'hF000_0000, 0, AllPorts, 0, 16, random_bcid());
-  wait_drained();
+  foreach (steps[i]) begin
+    plan_event(steps[i], 0, AllPorts, 0, 16, random_bcid());
+    wait_drained();
+  end
   plan_event(32'h1000_0000, 2, AllPorts, 0, 16, random_bcid());
   wait_drained();
-  expect_sent(32'hC000_0000, 1'b0, all);
-  expect_sent(32'hF000_0000, 1'b0, all);
+  foreach (steps[i]) expect_sent(steps[i], 1'b0, all);
   expect_sent(32'h1000_0000, 1'b0, all);
 
   // Accept the first event of class 1 far from zero
@@ -1186,6 +1198,8 @@ task automatic test_handle_reuse();
   localparam int unsigned Rounds = 2;
   localparam int unsigned ChurnPeriod = 10;
   localparam int unsigned ChurnLag = 3600;
+  localparam int unsigned WarmupBase = 100_000;
+  localparam int unsigned ChurnBase = 150_000;
   logic [31:0] long_ports;
   logic [31:0] class0_ports;
   int short_port;
@@ -1214,8 +1228,8 @@ task automatic test_handle_reuse();
 
   // Use every handle once, so that freed handles are handed out next
   for (int k = 0; k < warmup; k++) begin
-    frag = plan_fragment(1, 32'(100_000 + k), 1, 5, 0);
-    frag = plan_fragment(2, 32'(100_000 + k), 1, 5, 0);
+    frag = plan_fragment(1, 32'(WarmupBase + k), 1, 5, 0);
+    frag = plan_fragment(2, 32'(WarmupBase + k), 1, 5, 0);
   end
   wait_active = 1'b1;
   while (events_out < longint'(warmup)) @(posedge clk);
@@ -1236,9 +1250,9 @@ task automatic test_handle_reuse();
 
   // Keep short events open for longer than a long fragment takes
   for (int k = 0; k < churn; k++) begin
-    frag = plan_fragment(1, 32'(200_000 + k), 1, 6, 0);
+    frag = plan_fragment(1, 32'(ChurnBase + k), 1, 6, 0);
     frag.not_before = start + longint'(k * int'(ChurnPeriod));
-    frag = plan_fragment(2, 32'(200_000 + k), 1, 6, 0);
+    frag = plan_fragment(2, 32'(ChurnBase + k), 1, 6, 0);
     frag.not_before = start + longint'(k * int'(ChurnPeriod) + int'(ChurnLag));
   end
 
@@ -1253,11 +1267,11 @@ task automatic test_handle_reuse();
   // Check the ports of the timed-out and the short events
   for (int r = 0; r < int'(Rounds); r++) expect_sent(32'(10 + r), 1'b1, 16'h1 << short_port);
   $display("FIGURE handle_reuse_short_complete %0d target==%0d %s", count_complete(
-           100_000, warmup, 16'h6) + count_complete(200_000, churn, 16'h6), warmup + churn,
-           count_complete(100_000, warmup, 16'h6) + count_complete(200_000, churn, 16'h6
+           WarmupBase, warmup, 16'h6) + count_complete(ChurnBase, churn, 16'h6), warmup + churn,
+           count_complete(WarmupBase, warmup, 16'h6) + count_complete(ChurnBase, churn, 16'h6
            ) == warmup + churn ? "PASS" : "FAIL");
-  for (int k = 0; k < warmup; k++) expect_sent(32'(100_000 + k), 1'b0, 16'h6);
-  for (int k = 0; k < churn; k++) expect_sent(32'(200_000 + k), 1'b0, 16'h6);
+  for (int k = 0; k < warmup; k++) expect_sent(32'(WarmupBase + k), 1'b0, 16'h6);
+  for (int k = 0; k < churn; k++) expect_sent(32'(ChurnBase + k), 1'b0, 16'h6);
 endtask
 
 // Every port refused at once by a class sized for one event, then released

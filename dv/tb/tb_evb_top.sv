@@ -152,6 +152,7 @@ module tb_evb_top;
   longint accepts_in;
   longint records_seen;
   longint records_type[16];
+  tb_record_t record_log[$];
 
   // Compare the out-of-order counters at the end, in the tests of ID order
   bit stats_out_of_order;
@@ -906,6 +907,16 @@ module tb_evb_top;
   endtask
 
   // Error records
+  function automatic void log_record(logic [31:0] w0, logic [31:0] w1, longint queued);
+    tb_record_t record;
+    record.kind = int'(w0[3:0]);
+    record.cls = int'(w0[5:4]);
+    record.port = int'(w0[11:8]);
+    record.event_id = w1;
+    record.queued = queued;
+    record_log.push_back(record);
+  endfunction
+
   task automatic handle_record(logic [31:0] w0, logic [31:0] w1, logic [31:0] w2, logic [31:0] w3,
                                longint seen_cycle);
     int status;
@@ -926,6 +937,7 @@ module tb_evb_top;
     // The record cycle counts from the first cycle after reset.
     queued = origin_cycle + longint'(w3);
     if (queued > seen_cycle) queued = seen_cycle;
+    log_record(w0, w1, queued);
     evb_model_record_cycle(queued);
     status = evb_model_error_record(w0, w1, w2, w3);
     if (status != 0) begin
@@ -1038,6 +1050,51 @@ module tb_evb_top;
     repeat (count) @(posedge clk);
   endtask
 
+  // Start a data-driven run with one event whose first port leads the others
+  // by 200 cycles, so that its header waits for agreement. A test that times
+  // its first events then finds the newest ID set.
+  task automatic start_run_agreed(bit [31:0] event_id, int cls, logic [NumPorts-1:0] ports);
+    localparam int unsigned Lag = 200;
+    tb_frag frag;
+    int lead;
+    int bcid;
+    longint start;
+    longint agreed;
+    lead = -1;
+    bcid = rng.range(0, int'(BcidMaxReset));
+    start = cycle + 10;
+    note($sformatf("run started by event %0d on ports %04h, the first %0d cycles ahead", event_id,
+                   ports, Lag));
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!ports[p]) continue;
+      frag = plan_fragment(p, event_id, cls, bcid, rng.range(0, 4));
+      frag.not_before = lead < 0 ? start : start + Lag;
+      if (lead < 0) lead = p;
+    end
+    wait_drained();
+
+    // Check that the first header was held until another port sent its word 2
+    agreed = -1;
+    for (int p = lead + 1; p < NumPorts; p++) begin
+      if (ports[p] && (agreed < 0 || links[p].first_cycle + HeaderWord2 < agreed))
+        agreed = links[p].first_cycle + HeaderWord2;
+    end
+    if (agreed >= 0 && links[lead].last_end <= agreed) begin
+      tb_fail($sformatf(
+              "port %0d took the trailer of run start event %0d at %0d, before word 2 of another port at %0d",
+              lead,
+              event_id,
+              links[lead].last_end,
+              agreed
+              ));
+    end
+    expect_sent(event_id, 1'b0, 16'(ports));
+  endtask
+
+  task automatic set_id_window(logic [31:0] width);
+    cfg_write(IdWindowRegister, width);
+  endtask
+
   task automatic wait_links_idle();
     wait_active = 1'b1;
     while (!links_idle()) @(posedge clk);
@@ -1081,6 +1138,7 @@ module tb_evb_top;
     end
     for (int k = 0; k < int'(stats_out_of_order ? NumGlobalStats : NumGlobalStats - 2); k++)
     addresses.push_back(RegGlobalStatBase + ApbAddrW'(4 * k));
+    addresses.push_back(OutOfWindowStatistic);
     for (int k = 0; k < NumBusyCauses; k++) addresses.push_back(RegBusyTimeBase + ApbAddrW'(4 * k));
     compared = 0;
     foreach (addresses[i]) begin
@@ -1316,6 +1374,7 @@ module tb_evb_top;
   `TB_TEST(id_order_full_lossless, test_id_order_full_lossless())
   `TB_TEST(id_order_full_lossy, test_id_order_full_lossy())
   `TB_TEST(irq_clear_race, test_irq_clear_race())
+  `TB_TEST(late_accept, test_late_accept())
   `TB_TEST(id_wrap_tombstone, test_id_wrap_tombstone(1'b0))
   `TB_TEST(id_wrap_tombstone_trigger, test_id_wrap_tombstone(1'b1))
   `TB_TEST(id_wrap_idle_class, test_id_wrap_idle_class())

@@ -1,6 +1,7 @@
 // Event IDs after the wrap
 
 localparam bit [31:0] IdQuarter = 32'h4000_0000;
+localparam bit [31:0] IdEighth = 32'h2000_0000;
 localparam int unsigned ClassStatLate = 'h10;
 localparam int unsigned WrapTimeout = 4000;
 
@@ -14,6 +15,18 @@ task automatic wrap_send_event(bit [31:0] event_id, int cls, bit trigger, int mi
   if (trigger) index = add_accept(event_id, cls, bcid);
   plan_event(event_id, cls, AllPorts, min_length, max_length, bcid, index);
   wait_drained();
+endtask
+
+// Send an event a quarter of the IDs past the newest. In data-driven mode a
+// hop event an eighth before it goes first, because a header may lie at most
+// ID_WINDOW (2^29 at the widest) past the newest ID.
+task automatic wrap_send_quarter(bit [31:0] event_id, int cls, bit trigger, int min_length,
+                                 int max_length);
+  if (!trigger) begin
+    wrap_send_event(event_id - IdEighth, cls, 1'b0, 0, 24);
+    wrap_expect_sent(event_id - IdEighth, 1);
+  end
+  wrap_send_event(event_id, cls, trigger, min_length, max_length);
 endtask
 
 // Check that an ID has left complete, with every port, a given number of times
@@ -49,6 +62,7 @@ task automatic wrap_setup(bit trigger);
   set_class(0, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, WrapTimeout);
   set_class(1, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, WrapTimeout);
   if (trigger) cfg_write(RegMode, 32'h0);
+  else set_id_window(IdWindowLargest);
   wait_cycles(8);
 endtask
 
@@ -64,17 +78,18 @@ task automatic test_id_wrap_tombstone(bit trigger);
   wrap_send_event(first, 0, trigger, 0, 24);
   wrap_expect_sent(first, 1);
 
-  // Step the watermark round, three events between the two uses of the ID
+  // Step the watermark round, three events a quarter apart between the two
+  // uses of the ID
   for (int k = 1; k < 4; k++) begin
-    wrap_send_event(first + 32'(k) * IdQuarter, 0, trigger, 0, 24);
+    wrap_send_quarter(first + 32'(k) * IdQuarter, 0, trigger, 0, 24);
     wrap_expect_sent(first + 32'(k) * IdQuarter, 1);
   end
 
   // Send the first ID again, which must open and be built in full
   note($sformatf("event 0x%08h again after the IDs wrapped", first));
-  wrap_send_event(first, 0, trigger, 8, 40);
+  wrap_send_quarter(first, 0, trigger, 8, 40);
   wrap_expect_sent(first, 2);
-  wrap_expect_class_stat(0, ClassStatSent, 5, "EVENTS_SENT");
+  wrap_expect_class_stat(0, ClassStatSent, trigger ? 5 : 9, "EVENTS_SENT");
   wrap_expect_class_stat(0, ClassStatLate, 0, "LATE_FRAGS");
   if (trigger) wrap_expect_class_stat(0, ClassStatRejected, 0, "ACCEPTS_REJECTED");
 endtask
@@ -88,15 +103,15 @@ task automatic test_id_wrap_idle_class();
   wrap_send_event(first, 1, 1'b0, 0, 24);
   wrap_expect_sent(first, 1);
   for (int k = 1; k < 4; k++) begin
-    wrap_send_event(first + 32'(k) * IdQuarter, 0, 1'b0, 0, 24);
+    wrap_send_quarter(first + 32'(k) * IdQuarter, 0, 1'b0, 0, 24);
     wrap_expect_sent(first + 32'(k) * IdQuarter, 1);
   end
 
   // Send the idle class's ID with class field 0, which must open in class 0
   note($sformatf("event 0x%08h again in class 0 after the newest ID moved past it", first));
-  wrap_send_event(first, 0, 1'b0, 8, 40);
+  wrap_send_quarter(first, 0, 1'b0, 8, 40);
   wrap_expect_sent(first, 2);
-  wrap_expect_class_stat(0, ClassStatSent, 4, "EVENTS_SENT");
+  wrap_expect_class_stat(0, ClassStatSent, 8, "EVENTS_SENT");
   wrap_expect_class_stat(1, ClassStatSent, 1, "EVENTS_SENT");
   wrap_expect_class_stat(0, ClassStatLate, 0, "LATE_FRAGS");
   wrap_expect_class_stat(1, ClassStatLate, 0, "LATE_FRAGS");
@@ -169,7 +184,7 @@ task automatic test_id_wrap_quarter();
   wrap_setup(1'b0);
   set_class(2, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, WrapTimeout);
   wrap_send_event(first, 1, 1'b0, 0, 24);
-  wrap_send_event(first + IdQuarter, 0, 1'b0, 0, 24);
+  wrap_send_quarter(first + IdQuarter, 0, 1'b0, 0, 24);
 
   // Send the remembered ID with class field 2, which has no watermark
   note($sformatf("headers of 0x%08h with class field 2, 2^30 behind the newest ID", first));
@@ -187,11 +202,19 @@ task automatic test_id_wrap_two_classes();
   first = 32'h2000_0040;
   note($sformatf("class 1 steps from 0x%08h round to the next ID, then class 0 reuses it", first));
   wrap_setup(1'b0);
-  for (int k = 0; k < 4; k++) begin
-    wrap_send_event(first + 32'(k) * IdQuarter, 1, 1'b0, 0, 24);
+  wrap_send_event(first, 1, 1'b0, 0, 24);
+  wrap_expect_sent(first, 1);
+  for (int k = 1; k < 4; k++) begin
+    wrap_send_quarter(first + 32'(k) * IdQuarter, 1, 1'b0, 0, 24);
     wrap_expect_sent(first + 32'(k) * IdQuarter, 1);
   end
+
+  // Reach the next ID in steps within the window, passing round the first ID
+  wrap_send_event(first - IdEighth, 1, 1'b0, 0, 24);
+  wrap_send_event(first - 1, 1, 1'b0, 0, 24);
   wrap_send_event(first + 1, 1, 1'b0, 0, 24);
+  wrap_expect_sent(first - IdEighth, 1);
+  wrap_expect_sent(first - 1, 1);
   wrap_expect_sent(first + 1, 1);
 
   // Send the first ID in class 0, which the class 1 watermark now passes
@@ -199,7 +222,7 @@ task automatic test_id_wrap_two_classes();
   wrap_send_event(first, 0, 1'b0, 8, 40);
   wrap_expect_sent(first, 2);
   wrap_expect_class_stat(0, ClassStatSent, 1, "EVENTS_SENT");
-  wrap_expect_class_stat(1, ClassStatSent, 5, "EVENTS_SENT");
+  wrap_expect_class_stat(1, ClassStatSent, 10, "EVENTS_SENT");
   wrap_expect_class_stat(0, ClassStatLate, 0, "LATE_FRAGS");
   wrap_expect_class_stat(1, ClassStatLate, 0, "LATE_FRAGS");
 endtask
