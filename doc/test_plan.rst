@@ -23,7 +23,7 @@ How a top-level test checks
 Every top-level test ends the same way. It waits until the block reports
 ``STATUS.DRAINED``, pops the remaining error records, and asks the model to
 settle every fragment it has been given. It then compares ``FREE_CELLS``,
-``FREE_HANDLES``, ``ERR_COUNT`` and all 104 statistics with the model. The
+``FREE_HANDLES``, ``ERR_COUNT`` and all 105 statistics with the model. The
 tests of out-of-order opens also compare ``OUT_OF_ORDER_OPENS`` and
 ``OUT_OF_ORDER_FULL``, and ``tb/memory_errors`` compares ``IRQ_STATUS``. While a
 test runs, each emitted event is checked for its framing and event CRC-32 and
@@ -64,10 +64,12 @@ Link models and sweep
      - Back-to-back copies and a repeat while the event is open are dropped
        and counted in ``DUPLICATE_FRAGS``.
    * - Link corrupts fragments
-     - ``tb/errors``, ``tb/header_check``
+     - ``tb/errors``, ``tb/header_check``, ``tb/window_corrupt``
      - Payload, CRC, header, marker, reserved-bit, length and ``tlast``
        faults, BCID range and mismatch. A flipped event ID is caught by the
-       header check and opens no false event.
+       header check and opens no false event. An ID corrupted far ahead with
+       a header check that passes is out of window (see `Header ID
+       window`_).
    * - Link delays fragments
      - ``tb/id_order``, ``tb/policies``, ``tb/late_after_timeout``,
        ``tb/ports16``
@@ -156,16 +158,24 @@ Corner cases
      - Event 0xC0000123 closes, and three events of its class 2^30 apart
        move the watermark 3 x 2^30 past it. The same ID then opens a new
        event, by its first header in data-driven mode and by its accept in
-       trigger-driven mode, which the model checks beat by beat. With at
-       most three events between the two uses of the ID no set of the table
-       can fill, so only the newest ID moving past the first event makes the
-       table forget it. ``tb/id_wrap_idle_class`` closes the ID in class 1,
+       trigger-driven mode, which the model checks beat by beat. In
+       trigger-driven mode three events lie between the two uses of the ID,
+       so no set of the table can fill and only the newest ID moving past
+       the first event makes the table forget it. In data-driven mode a
+       header may lie at most ``ID_WINDOW`` past the newest ID, so these
+       tests set the widest window, 2^29, and send a hop event 2^29 before
+       each step. Seven events then lie between the two uses, and the ID
+       must open again whether a full set or the newest ID made the table
+       forget it. ``tb/id_wrap_idle_class`` closes the ID in class 1,
        lets class 0 move the IDs on by 3 x 2^30, and sends the ID again with
        class field 0, which must open in class 0.
        ``tb/id_wrap_two_classes`` steps class 1 from 0x20000040 round to the
        next ID, so its watermark passes the first ID again, and then sends
        the first ID in class 0, which must open. Each test reads
-       ``EVENTS_SENT`` and ``LATE_FRAGS``.
+       ``EVENTS_SENT`` and ``LATE_FRAGS``. ``tb/id_order``,
+       ``tb/id_order_wrap_loss`` and ``tb/watermark_reset`` also step their
+       IDs by at most 2^29 under the widest window, one event at a time, so
+       that the events in flight never span more than 2^30 IDs.
    * - Header of a remembered event with another class field
      - ``tb/id_wrap_late_class``, ``tb/id_wrap_quarter``
      - Event 0x999 and the next ID close in class 1, and headers of 0x999
@@ -214,6 +224,68 @@ Out-of-order opens
      - The ninth event is dropped whole and never sent, also when the
        fragments port 0 lost arrive later. ``EVENTS_REFUSED`` and
        ``OUT_OF_ORDER_FULL`` read 1, and the eight held events complete.
+
+Header ID window
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Covered by
+     - What is checked
+   * - Corrupted ID beyond the window
+     - ``tb/window_corrupt``
+     - One of 16 ports sends event 0x500A with bit 24 of its ID flipped and
+       a header check that passes. The header is dropped with its
+       out-of-window record and counted in ``OUT_OF_WINDOW_FRAGS`` and
+       ``FRAGS_DROPPED``. It is answered as fast as any header, the false
+       event is never sent, and the real event is forwarded without that
+       port with its timeout record. Every other event is sent complete.
+   * - Jump of the IDs beyond the window
+     - ``tb/window_jump_one``, ``tb/window_jump_all``
+     - Runs of six IDs in lock-step with three jumps beyond a window of
+       4,096, the largest 0x30000000. Each jump costs one out-of-window
+       header, on one port of 16 or on the single port of a class that
+       expects one port, and the rest of each run is built. The one-port
+       run also checks that its first header waits ``ORPHAN_WAIT``.
+   * - Agreement at a run start
+     - ``tb/window_run_start``, and every test that starts its run with a
+       lead port (``tb/timeout_discard``, ``tb/timeout_forward``,
+       ``tb/race``, ``tb/late_after_timeout``, ``tb/timeout_long``,
+       ``tb/class_field``, ``tb/id_order_full_lossless``,
+       ``tb/id_order_full_lossy``)
+     - A candidate survives a configuration load and is cleared by a run
+       start. A false first header is out of window once other ports agree,
+       and a port alone waits ``ORPHAN_WAIT``. A test with a lead port sends
+       the first event of its run on one port 200 cycles ahead of the
+       others, requires the trailer of that port to be taken only after a
+       second port has sent word 2, and requires the event complete.
+   * - Window limits and the reach of 2^30
+     - ``tb/window_limits``
+     - Windows of 1 and 2^29 with steps of the window and one more, a step
+       of 2^30 that another port confirms and one of 2^30 + 1 that none
+       can, steps across the 32-bit wrap, and ``CFG_INVALID`` for windows
+       of 0, 2^29 + 1, 2^30 and 2^31 - 1.
+   * - No window in trigger-driven mode
+     - ``tb/window_trigger``
+     - Accepts step by two under a window of one. A header far ahead with
+       no accept is an orphan and moves nothing, and an older accept is
+       still rejected.
+   * - Accept waiting for admission past ``ORPHAN_WAIT``
+     - ``tb/late_accept``
+     - Trigger-driven, one lossless class that holds the whole buffer with
+       eight events of its maximum size, ``HEADROOM_CELLS`` zero and an
+       accept latency of 200 cycles. Eight holder accepts open events with
+       no fragment, and the four accepts sent after them wait at the head of
+       the trigger FIFO until the holders time out after 4,000 cycles. The
+       fragments of those four events start 200 cycles after their accepts
+       were taken, are held, and become orphans after ``ORPHAN_WAIT``. The
+       events open later and time out. The model
+       checks every record and statistic, and the test requires at least
+       one orphan record whose event opened after it, judged from the
+       record cycles with the timeout, close and open allowances.
 
 Targets
 -------
@@ -361,9 +433,16 @@ specification.
      - ``tb/late_after_timeout``, ``tb/errors``, ``tb/cfg_keeps_history``
      - Dropped and counted, at lookup and after the close.
    * - Orphan
-     - ``tb/trigger_mode``, ``tb/err_queue_full``
+     - ``tb/trigger_mode``, ``tb/err_queue_full``, ``tb/late_accept``
      - A fragment with no accept that is older than the newest accept, and
        a newest fragment with no accept that waits out ``ORPHAN_WAIT``.
+       ``tb/late_accept`` makes orphans of a lossless class whose accepts
+       wait for admission.
+   * - Header out of window
+     - ``tb/window_corrupt``, ``tb/window_jump_one``, ``tb/window_jump_all``,
+       ``tb/window_limits``, ``tb/window_run_start``
+     - Dropped, ``OUT_OF_WINDOW_FRAGS``, ``FRAGS_DROPPED``, the out-of-window
+       record with the header's class, port and BCID.
    * - Lossy event refused at open
      - ``tb/lossy_refuse``, ``tb/dest_edges``
      - Each event is sent whole or not at all. ``EVENTS_REFUSED`` equals the
@@ -434,6 +513,16 @@ Requests that meet
    * - One port sending the same event twice
      - See `Corner cases`_.
      -
+   * - Two headers beyond the window from two ports, within 12 cycles
+     - ``tb/window_jump_all``, ``tb/window_limits``
+     - The ports send each jump in lock-step, so either header can be the
+       out-of-window one. The test finds its port from the record and
+       expects the event without that port.
+   * - Two headers waiting for agreement from two ports
+     - ``tb/window_run_start``, ``tb/race`` and the other tests with a lead
+       port
+     - Headers within the window start the run. A false header far from
+       the others is replaced as the candidate and is then out of window.
    * - Shadowed write and traffic in the same cycle
      - ``tb/cfg_drained``
      - Word 0 on every port in the write cycle uses the old configuration.
@@ -475,7 +564,8 @@ Registers and BUSY
      - Covered by
      - What is checked
    * - Reset values, ``ID``, byte strobes
-     - ``tb/smoke``, ``tb/cfg_drained``, ``csr/csr_regs``
+     - ``tb/smoke``, ``tb/cfg_drained``, ``tb/window_limits``,
+       ``csr/csr_regs``
      - Read back against the specification.
    * - ``PSLVERR`` on an address outside the map
      - ``tb/dest_edges``, ``csr/csr_all``
@@ -524,9 +614,10 @@ Registers and BUSY
      - Each counter matches the cycles its cause was seen at
        ``busy_cause_o``. Saturation is not reached.
    * - Headroom for accepts in flight
-     - ``tb/lossless_headroom``
+     - ``tb/lossless_headroom``, ``tb/late_accept``
      - No lossless accept is refused with ``HEADROOM_CELLS`` set for the
-       latency.
+       latency. With no headroom, ``tb/late_accept`` shows what the
+       specification allows once an accept waits past ``ORPHAN_WAIT``.
    * - Destination policy and ``DEST_ENABLE``
      - ``tb/policies``, ``tb/dest_edges``, ``sched/sched_policies``
      - Hint, modulo and least-loaded, no destination enabled, modulo over
@@ -542,15 +633,20 @@ Cover points
 The cover points of the top-level tests are cover properties in the checker
 ``tb_evb_cover``, which is bound into ``tb_evb_top``. The checker sees the
 ports of the block and the testbench's count of checked timeout records, and
-nothing inside the block. ``make coverage`` runs every top-level test at the
-reduced build under Verilator together with the unit tests, and prints each
-point as hit or missed with its count over all tests. A point that no test
+nothing inside the block. It reads error records from the register port, as
+the testbench reads ``ERR_HEAD0`` and then ``ERR_HEAD1`` of each record.
+``make coverage`` runs every top-level test at the reduced build under
+Verilator together with the unit tests, and prints each point as hit or
+missed with its count over all tests. A point that no test
 reaches fails the run, unless the coverage exclusions give the reason it is
 missed. Each case is also checked by the test named beside it, which fails if
 the case is not reached, so the other simulator covers it as well.
 
 A port counts as held when it offers a word that is not taken for 128 cycles
-in a row. Trailer holds and staging stalls end much sooner.
+in a row. Trailer holds and staging stalls end much sooner. The run start
+points look at the first fragment of each port after reset or an accepted
+``CTRL.RUN_START``, in a run in which no accept has been taken, so every
+event of the run opened by a header.
 
 .. list-table::
    :header-rows: 1
@@ -599,6 +695,28 @@ in a row. Trailer holds and staging stalls end much sooner.
    * - ``out_of_order_retry_held``
      - ``OUT_OF_ORDER_FULL`` reads non-zero after a port was held.
      - ``tb/id_order_full_lossless``
+   * - ``out_of_window_record``
+     - An out-of-window record (type 6) is read at ``ERR_HEAD0``.
+     - ``tb/window_corrupt``, ``tb/window_jump_all``
+   * - ``jump_confirmed_built``
+     - After an out-of-window record of ID ``J`` is read, an event with an
+       ID from ``J`` to ``J`` + 2^29 leaves, or has left before the read.
+     - ``tb/window_jump_one``, ``tb/window_jump_all``,
+       ``tb/window_run_start``
+   * - ``run_start_agreement``
+     - The first fragment of a port in a run is held and released within 64
+       cycles after another port sent word 2, and an event with its ID and
+       at least two ports leaves.
+     - ``tb/race``, ``tb/timeout_discard``
+   * - ``one_port_start``
+     - The first fragment of a port in a run is held while no other port
+       sends a header, and an event with its ID and port leaves.
+     - ``tb/smoke``, ``tb/window_jump_one``, ``tb/window_run_start``
+   * - ``orphan_accept_later``
+     - An orphan record of ID ``X`` is read, and later a timeout record of
+       ``X`` is read or an event ``X`` leaves, so its accept opened the
+       event after the fragment was dropped.
+     - ``tb/late_accept``
 
 ``tb/race`` prints how many of its events completed and how many timed out,
 but it does not require both.
@@ -654,6 +772,9 @@ build.
        the testbench flips their bits there.
    * - ``tb/ports16``, ``tb/sweep``
      - They run on 4 ports, so the sweep covers 1 and 4 ports.
+   * - ``tb/late_accept``
+     - The holders reserve 128 cells each (4,096 at the full build), and
+       each late event has its fragments on one port rather than four.
 
 What is not run
 ---------------

@@ -7,8 +7,12 @@ module tb_evb_cover
 (
     input logic                          clk_i,
     input logic                          rst_ni,
+    input word_t         [NumPorts-1:0]  frag_tdata_i,
     input port_mask_t                    frag_tvalid_i,
+    input port_mask_t                    frag_tlast_i,
     input port_mask_t                    frag_tready_i,
+    input logic                          trig_tvalid_i,
+    input logic                          trig_tready_i,
     input beat_t         [NumDests-1:0]  evt_tdata_i,
     input logic          [NumDests-1:0]  evt_tlast_i,
     input logic          [NumDests-1:0]  evt_tvalid_i,
@@ -18,8 +22,10 @@ module tb_evb_cover
     input logic                          psel_i,
     input logic                          penable_i,
     input logic                          pwrite_i,
+    input logic          [ApbDataW-1:0]  pwdata_i,
     input logic          [ApbDataW-1:0]  prdata_i,
     input logic                          pready_i,
+    input logic                          pslverr_i,
     input longint                        timeout_checked_i
 );
 
@@ -32,6 +38,19 @@ module tb_evb_cover
   localparam logic [ApbAddrW-1:0] RegOutOfOrderOpens = RegGlobalStatBase + 12'h020;
   localparam logic [ApbAddrW-1:0] RegOutOfOrderFull = RegGlobalStatBase + 12'h024;
   localparam logic [ApbAddrW-1:0] ClassStatRefused = 12'h00C;
+
+  // Record types and the reach of a confirmed jump
+  localparam logic [3:0] RecordOrphanType = 4'd4;
+  localparam logic [3:0] RecordWindowType = 4'(evb_tb_pkg::OutOfWindowRecord);
+  localparam event_id_t JumpReach = evb_tb_pkg::IdWindowLargest;
+
+  // A held first header counts as agreed when another port took its word 2
+  // at most this many cycles before the hold ended
+  localparam int unsigned AgreeCycles = 64;
+  localparam int unsigned WaitW = 16;
+  localparam int unsigned WordW = 14;
+  localparam int unsigned OrphanSlots = 8;
+  localparam int unsigned SlotW = $clog2(OrphanSlots);
 
   logic read_done;
   logic [NumPorts-1:0] port_held;
@@ -50,6 +69,42 @@ module tb_evb_cover
   event_id_t header_id;
   logic [NumDests-1:0] header_beat;
   logic first_id_again;
+
+  // Records read at ERR_HEAD0 and ERR_HEAD1
+  logic head0_read;
+  logic head1_read;
+  logic [3:0] head_kind_q;
+  logic jump_seen_q;
+  event_id_t jump_id_q;
+  logic sent_seen_q;
+  event_id_t newest_sent_q;
+  logic [OrphanSlots-1:0] orphan_valid_q;
+  event_id_t [OrphanSlots-1:0] orphan_id_q;
+  logic [SlotW-1:0] orphan_slot_q;
+  logic orphan_record_read;
+  logic orphan_timeout_read;
+  logic orphan_event_sent;
+  logic jump_event_sent;
+  logic jump_record_after_sent;
+
+  // First fragment of each port in a run
+  logic run_start;
+  logic accept_in_run_q;
+  logic [NumPorts-1:0] first_done_q;
+  logic [NumPorts-1:0][WordW-1:0] word_q;
+  logic [NumPorts-1:0][WaitW-1:0] wait_q;
+  logic [NumPorts-1:0][WaitW-1:0] header_age_q;
+  event_id_t [NumPorts-1:0] frag_id_q;
+  logic [NumPorts-1:0] first_hold_end;
+  logic [NumPorts-1:0] other_header_recent;
+  logic [NumPorts-1:0] other_header_during;
+  logic agree_valid_q;
+  event_id_t agree_id_q;
+  logic lone_valid_q;
+  event_id_t lone_id_q;
+  logic [NumPorts-1:0] lone_port_q;
+  logic agreed_event_sent;
+  logic lone_event_sent;
 
   assign read_done = psel_i && penable_i && pready_i && !pwrite_i;
   assign port_held = frag_tvalid_i & ~frag_tready_i;
@@ -139,6 +194,146 @@ module tb_evb_cover
     end
   end
 
+  // Pair the two words of each record read
+  assign head0_read = read_done && paddr_i == RegErrHead;
+  assign head1_read = read_done && paddr_i == RegErrHead + ApbAddrW'(4);
+  assign orphan_record_read = head1_read && head_kind_q == RecordOrphanType;
+
+  always_comb begin
+    orphan_timeout_read = 1'b0;
+    orphan_event_sent = 1'b0;
+    for (int s = 0; s < OrphanSlots; s++) begin
+      if (orphan_valid_q[s] && head1_read && prdata_i == orphan_id_q[s] &&
+          (head_kind_q == 4'(ErrTimeoutDiscarded) || head_kind_q == 4'(ErrTimeoutForwarded))) begin
+        orphan_timeout_read = 1'b1;
+      end
+      if (orphan_valid_q[s] && |header_beat && header_id == orphan_id_q[s]) begin
+        orphan_event_sent = 1'b1;
+      end
+    end
+  end
+
+  // An event at or up to the reach past the out-of-window ID has left
+  assign jump_event_sent = jump_seen_q && |header_beat && header_id - jump_id_q <= JumpReach;
+  assign jump_record_after_sent = head1_read && head_kind_q == RecordWindowType && sent_seen_q &&
+      newest_sent_q - prdata_i <= JumpReach;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_kind_q <= '0;
+      jump_seen_q <= 1'b0;
+      jump_id_q <= '0;
+      sent_seen_q <= 1'b0;
+      newest_sent_q <= '0;
+      orphan_valid_q <= '0;
+      orphan_id_q <= '0;
+      orphan_slot_q <= '0;
+    end else begin
+      if (head0_read) head_kind_q <= prdata_i[3:0];
+      if (head1_read && head_kind_q == RecordWindowType) begin
+        jump_seen_q <= 1'b1;
+        jump_id_q <= prdata_i;
+      end
+      if (orphan_record_read) begin
+        orphan_valid_q[orphan_slot_q] <= 1'b1;
+        orphan_id_q[orphan_slot_q] <= prdata_i;
+        orphan_slot_q <= orphan_slot_q + 1'b1;
+      end
+      if (|header_beat && (!sent_seen_q || (header_id - newest_sent_q != '0 &&
+                                              header_id - newest_sent_q < 32'h8000_0000))) begin
+        sent_seen_q <= 1'b1;
+        newest_sent_q <= header_id;
+      end
+    end
+  end
+
+  // Start a run at reset and at an accepted RUN_START
+  assign run_start = psel_i && penable_i && pready_i && pwrite_i && !pslverr_i &&
+      paddr_i == RegCtrl && pwdata_i[CtrlRunStart];
+
+  // Find the end of a long hold of each port's first fragment in a run, and
+  // whether another port took a header in the last cycles or during the hold
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      first_hold_end[p] = frag_tvalid_i[p] && frag_tready_i[p] && !first_done_q[p] &&
+          wait_q[p] >= WaitW'(HoldCycles);
+      other_header_recent[p] = 1'b0;
+      other_header_during[p] = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (q != p && header_age_q[q] <= WaitW'(AgreeCycles)) other_header_recent[p] = 1'b1;
+        if (q != p && header_age_q[q] <= wait_q[p]) other_header_during[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_in_run_q <= 1'b0;
+      first_done_q <= '0;
+      word_q <= '0;
+      wait_q <= '0;
+      header_age_q <= '1;
+      frag_id_q <= '0;
+      agree_valid_q <= 1'b0;
+      agree_id_q <= '0;
+      lone_valid_q <= 1'b0;
+      lone_id_q <= '0;
+      lone_port_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (header_age_q[p] != '1) header_age_q[p] <= header_age_q[p] + 1'b1;
+        if (frag_tvalid_i[p] && !frag_tready_i[p]) begin
+          if (wait_q[p] != '1) wait_q[p] <= wait_q[p] + 1'b1;
+        end else begin
+          wait_q[p] <= '0;
+        end
+        if (frag_tvalid_i[p] && frag_tready_i[p]) begin
+          if (word_q[p] == WordW'(1)) frag_id_q[p] <= frag_tdata_i[p];
+          if (word_q[p] == WordW'(2)) header_age_q[p] <= '0;
+          if (frag_tlast_i[p]) begin
+            word_q[p] <= '0;
+            first_done_q[p] <= 1'b1;
+          end else if (word_q[p] != '1) begin
+            word_q[p] <= word_q[p] + 1'b1;
+          end
+        end
+        if (first_hold_end[p] && !accept_in_run_q) begin
+          if (other_header_recent[p]) begin
+            agree_valid_q <= 1'b1;
+            agree_id_q <= frag_id_q[p];
+          end else if (!other_header_during[p]) begin
+            lone_valid_q <= 1'b1;
+            lone_id_q <= frag_id_q[p];
+            lone_port_q <= NumPorts'(1) << p;
+          end
+        end
+      end
+      if (trig_tvalid_i && trig_tready_i) accept_in_run_q <= 1'b1;
+      if (run_start) begin
+        accept_in_run_q <= 1'b0;
+        first_done_q <= '0;
+        agree_valid_q <= 1'b0;
+        lone_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Check the first event that leaves with the held fragment's ID
+  always_comb begin
+    agreed_event_sent = 1'b0;
+    lone_event_sent = 1'b0;
+    for (int d = 0; d < NumDests; d++) begin
+      if (header_beat[d] && agree_valid_q && evt_tdata_i[d][63:32] == agree_id_q &&
+          $countones(evt_tdata_i[d][111:96]) >= 2) begin
+        agreed_event_sent = 1'b1;
+      end
+      if (header_beat[d] && lone_valid_q && evt_tdata_i[d][63:32] == lone_id_q &&
+          |(evt_tdata_i[d][96+:NumPorts] & lone_port_q)) begin
+        lone_event_sent = 1'b1;
+      end
+    end
+  end
+
   // Cover points of the test plan
   `EVB_COVER(table_pressure, busy_cause_i[BusyTablePressure])
   `EVB_COVER(trigger_fifo_full, busy_cause_i[BusyTrigFifoFull])
@@ -157,14 +352,23 @@ module tb_evb_cover
   `EVB_COVER(event_id_wrapped, first_id_again)
   `EVB_COVER(out_of_order_retry_held,
              long_hold_seen_q && read_done && paddr_i == RegOutOfOrderFull && prdata_i != '0)
+  `EVB_COVER(out_of_window_record, head0_read && prdata_i[3:0] == RecordWindowType)
+  `EVB_COVER(jump_confirmed_built, jump_event_sent || jump_record_after_sent)
+  `EVB_COVER(run_start_agreement, agreed_event_sent)
+  `EVB_COVER(one_port_start, lone_event_sent)
+  `EVB_COVER(orphan_accept_later, orphan_timeout_read || orphan_event_sent)
 
 endmodule
 
 bind tb_evb_top tb_evb_cover u_cover (
     .clk_i            (clk),
     .rst_ni           (rst_n),
+    .frag_tdata_i     (frag_tdata),
     .frag_tvalid_i    (frag_tvalid),
+    .frag_tlast_i     (frag_tlast),
     .frag_tready_i    (frag_tready),
+    .trig_tvalid_i    (trig_tvalid),
+    .trig_tready_i    (trig_tready),
     .evt_tdata_i      (evt_tdata),
     .evt_tlast_i      (evt_tlast),
     .evt_tvalid_i     (evt_tvalid),
@@ -174,7 +378,9 @@ bind tb_evb_top tb_evb_cover u_cover (
     .psel_i           (psel),
     .penable_i        (penable),
     .pwrite_i         (pwrite),
+    .pwdata_i         (pwdata),
     .prdata_i         (prdata),
     .pready_i         (pready),
+    .pslverr_i        (pslverr),
     .timeout_checked_i(timeout_checked)
 );
