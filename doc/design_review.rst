@@ -358,3 +358,98 @@ requirements and the changed text.
      - Low
      - Stated in the specification.
      - Specification change only.
+
+Review of the header ID window
+------------------------------
+
+A header whose ID was corrupted on its link and still passed the header check
+could lie far ahead and move the newest ID. The remedy limits how far one
+data-driven header can move it and adds a jump candidate that a second header
+confirms. The plan of the remedy was reviewed first (the first two rows).
+The specification text was then reviewed by a reader who had only the
+requirements and the changed text (the other rows).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Data-driven, no accepts, window 64. One port loses 65 fragments, every
+       later header is refused for ever, and a run start needs a drain that
+       streaming ports never give.
+     - High
+     - The refused ID becomes the jump candidate, and a later header that
+       confirms it is judged as usual.
+     - ``tb/window_jump_one``, ``tb/window_jump_all``,
+       ``event_table/event_table_window_confirm``
+   * - A corrupted or stale first header after reset or a run start sets the
+       newest ID, and every real header is then out of window or late.
+     - High
+     - With no newest ID, headers wait until two ports agree within the
+       window, or until one has waited ``ORPHAN_WAIT``.
+     - ``tb/window_run_start``, ``event_table/event_table_window_agree``,
+       ``event_table/event_table_window_run_start``
+   * - One enabled port. After a run start the first header is a leftover of
+       the earlier run, far ahead. Nothing agrees, it is taken after
+       ``ORPHAN_WAIT``, and the real run's IDs are behind it for good.
+     - High
+     - None in the block. A class with one expected port has nothing to agree
+       with. The specification requires that a source sends no fragment of
+       an earlier run after a run start, and names the case. Listed in the
+       known issues.
+     - ``tb/window_run_start`` (the wait)
+   * - ``ID_WINDOW`` at 2^30. A corrupted ID exactly 2^30 ahead is in window,
+       clears the watermarks of active classes, and a late fragment reopens
+       its event.
+     - High
+     - The largest window is 2^29. The specification says how to size the
+       window, and that a corruption inside it is judged as real (listed).
+     - ``tb/window_limits``, ``event_table/event_table_window_back_to_back``
+   * - A confirmed jump of nearly 2^31 leaves open events more than 2^30
+       behind the newest ID, and their close moves a watermark past every
+       new ID.
+     - High
+     - A header more than 2^30 ahead of the newest ID is always out of
+       window.
+     - ``tb/window_limits``, ``event_table/event_table_window_out``
+   * - Data-driven. A stale accept far ahead moves the newest ID with no
+       check, and the watermarks behind it are cleared.
+     - High
+     - Accepts of data-driven mode move nothing.
+     - ``tb/window_jump_one_accepts``, ``tb/window_jump_all_accepts``,
+       ``event_table/event_table_window_accept``
+   * - A link's event counter is off by 2^27. Its next header confirms its own
+       candidate, and the other ports' events become late.
+     - High
+     - Confirmation needs another port within the window, either way. The
+       candidate's own port confirms only for a class that expects that port
+       alone (the remaining case is listed).
+     - ``event_table/event_table_window_confirm``,
+       ``event_table/event_table_window_single_port``
+   * - Two ports whose first headers disagree replace each other as the
+       waiting header, and each replacement wakes the other for ever.
+     - Medium
+     - ``ORPHAN_WAIT`` is counted from a header's first retry answer and is
+       not restarted.
+     - ``ingress/ingress_agreement``, ``event_table/event_table_window_wake``
+   * - Window 1, two classes on alternate IDs. A port that runs one event ahead
+       is dropped as out of window with no corruption at all.
+     - Medium
+     - The specification gives the smallest safe window: the largest ID gap
+       plus the drift of the ports in events.
+     - Specification change only.
+   * - A candidate far ahead stays for 2^31 events and then compares as newer
+       again, so one later corruption confirms it.
+     - Low
+     - The candidate is forgotten once the newest ID reaches or passes it.
+     - ``formal/id_window_prove`` (``CandidateAhead``)
+   * - Inclusive bounds, the order of the window against the other drop
+       reasons, the answer time of a waiting header, and a run start against
+       a held header were not stated.
+     - Low
+     - Stated in the specification. A held header keeps the block from being
+       drained, so a run start cannot meet it.
+     - ``event_table/event_table_window_precedence``, ``tb/window_dropped``
