@@ -5,8 +5,8 @@ The plan of the block was reviewed against the requirements before design
 work began, and again later by a second reader. Each row below is a fault
 shown with a concrete failing case, the fix that was made, and the tests that
 would fail without the fix. A test is named by its folder and name, where
-``tb`` is the top-level testbench and the other folders are unit testbenches
-under ``dv/units``. A test in the known-issues list still fails for the reason
+``tb`` is the top-level testbench, ``formal`` a SymbiYosys job in
+``dv/formal``, and the other folders are unit testbenches under ``dv/units``. A test in the known-issues list still fails for the reason
 given there.
 
 First review
