@@ -5,6 +5,7 @@ const
   HANDLE_COUNT: 2;
   EVENT_COUNT: 3;
   SHARE_POOL: 4;
+  ID_WINDOW: 1;
 
 type
   port_t: 0..PORT_COUNT-1;
@@ -22,7 +23,7 @@ type
   hit_t: enum {HIT_NONE, HIT_OPEN, HIT_TOMB};
   result_t: enum {RESULT_ACCEPT, RESULT_OPEN, RESULT_DUPLICATE, RESULT_LATE,
                   RESULT_RETRY, RESULT_ORPHAN, RESULT_REJECT, RESULT_HOLD,
-                  RESULT_DROP, RESULT_REFUSED};
+                  RESULT_DROP, RESULT_REFUSED, RESULT_WAIT, RESULT_OUT_OF_WINDOW};
   port_state_t: enum {PORT_IDLE, PORT_LOOKUP, PORT_FRAGMENT};
   event_state_t: enum {EVENT_NONE, EVENT_OPEN, EVENT_CLOSED, EVENT_DROPPED};
 
@@ -57,6 +58,12 @@ type
   register_t: record
     valid: boolean;
     id: id_t;
+  end;
+
+  header_mark_t: record
+    valid: boolean;
+    id: id_t;
+    port: port_t;
   end;
 
   port_rec_t: record
@@ -103,6 +110,10 @@ var
   newest_accepted: register_t;
   newest_processed: register_t;
 
+  -- Window registers, written in stage 4 in reference order
+  newest_id: register_t;
+  candidate: header_mark_t;
+
   -- Sources
   port: array [port_t] of port_rec_t;
   next_accept: accept_cursor_t;
@@ -140,6 +151,47 @@ begin
   if !r.valid | id > r.id then
     r.valid := true;
     r.id := id;
+  end;
+end;
+
+-- Header ID window in data-driven mode
+
+function within_window(a: id_t; b: id_t): boolean;
+begin
+  return a <= b + ID_WINDOW & b <= a + ID_WINDOW;
+end;
+
+function confirms(o: op_t; jump: header_mark_t): boolean;
+begin
+  return jump.valid & jump.port != o.port & within_window(o.id, jump.id);
+end;
+
+function window_result(o: op_t; newest: register_t; jump: header_mark_t): result_t;
+begin
+  if !newest.valid & !confirms(o, jump) then
+    return RESULT_WAIT;
+  end;
+  if newest.valid & o.id > newest.id + ID_WINDOW & !confirms(o, jump) then
+    return RESULT_OUT_OF_WINDOW;
+  end;
+  return RESULT_OPEN;
+end;
+
+-- Move the window registers by one header result
+
+procedure window_update(var newest: register_t; var jump: header_mark_t; o: op_t);
+begin
+  if o.result = RESULT_WAIT | o.result = RESULT_OUT_OF_WINDOW then
+    jump.valid := true;
+    jump.id := o.id;
+    jump.port := o.port;
+  else
+    -- Clear a candidate that this header confirmed or that the newest ID reaches
+    if jump.valid & ((!newest.valid | o.id > newest.id + ID_WINDOW) | jump.id <= o.id) then
+      undefine jump;
+      jump.valid := false;
+    end;
+    advance(newest, o.id);
   end;
 end;
 
@@ -236,7 +288,7 @@ end;
 -- Reference result of one operation
 
 function reference_result(slot: slot_t; o: op_t; remembered: boolean; dropped: boolean): result_t;
-var e: reference_event_t; free_handle: boolean; open_count: 0..EVENT_COUNT;
+var e: reference_event_t; free_handle: boolean; open_count: 0..EVENT_COUNT; window: result_t;
 begin
   e := reference[o.id];
   open_count := 0;
@@ -272,6 +324,12 @@ begin
     end;
     return RESULT_LATE;
   end;
+  if mode = DATA_DRIVEN then
+    window := window_result(o, newest_id, candidate);
+    if window != RESULT_OPEN then
+      return window;
+    end;
+  end;
   if e.state = EVENT_CLOSED | e.state = EVENT_DROPPED | older_or_equal(reference_watermark, o.id) then
     return RESULT_LATE;
   end;
@@ -299,6 +357,7 @@ procedure decide(slot: slot_t; var o: op_t; ahead: table_t; opening: op_t; s4_ac
 var seen: boolean; free_handle: boolean; h: handle_t;
     used: array [handle_t] of boolean; shares: 0..SHARE_POOL; opened: register_t;
     mark: register_t; processed: register_t;
+    newest: register_t; jump: header_mark_t;
 begin
   -- Take the handle, shares and registers of an open or drop ahead
   used := handle_used;
@@ -306,6 +365,11 @@ begin
   opened := newest_open;
   mark := watermark;
   processed := newest_processed;
+  newest := newest_id;
+  jump := candidate;
+  if mode = DATA_DRIVEN & s4_header.valid then
+    window_update(newest, jump, s4_header);
+  end;
   if s4_accept.valid & s4_accept.result != RESULT_HOLD then
     advance(processed, s4_accept.id);
   end;
@@ -369,6 +433,8 @@ begin
     else
       o.result := RESULT_LATE;
     end;
+  elsif mode = DATA_DRIVEN & window_result(o, newest, jump) != RESULT_OPEN then
+    o.result := window_result(o, newest, jump);
   elsif older_or_equal(mark, o.id) then
     o.result := RESULT_LATE;
   elsif mode = TRIGGER_DRIVEN then
@@ -549,6 +615,11 @@ begin
     advance(reference_newest_processed, o.id);
   end;
 
+  -- Move the window registers
+  if slot = SLOT_HEADER & mode = DATA_DRIVEN then
+    window_update(newest_id, candidate, o);
+  end;
+
   -- Respond to the port or requeue the accept
   if slot = SLOT_HEADER then
     if o.result = RESULT_ACCEPT | o.result = RESULT_OPEN then
@@ -557,7 +628,7 @@ begin
     else
       port[o.port].state := PORT_IDLE;
       undefine port[o.port].id;
-      if o.result = RESULT_RETRY then
+      if o.result = RESULT_RETRY | o.result = RESULT_WAIT then
         port[o.port].cursor := o.id - 1;
       end;
     end;
@@ -642,6 +713,10 @@ begin
   undefine newest_accepted.id;
   newest_processed.valid := false;
   undefine newest_processed.id;
+  newest_id.valid := false;
+  undefine newest_id.id;
+  undefine candidate;
+  candidate.valid := false;
   for p: port_t do
     port[p].state := PORT_IDLE;
     port[p].cursor := -1;

@@ -4,15 +4,18 @@ const
   PORT_COUNT: 2;
   HANDLE_COUNT: 2;
   CLASS_COUNT: 2;
-  ID_COUNT: 6;
-  ID_HALF: 3;
+  ID_COUNT: 8;
+  ID_HALF: 4;
+  ID_QUARTER: 2;
+  ID_WINDOW: 1;
   ID_LIVE_SPAN: 2;
   ID_SEND_SPAN: 1;
-  ID_EXPIRY_SPAN: 1;
+  ID_EXPIRY_SPAN: 2;
   WAY_COUNT: 2;
   FIFO_DEPTH: 1;
   SHARE_POOL: 3;
   BURST_LIMIT: 2;
+  CLASS_SETUP: 0;
 
 type
   port_t: scalarset(PORT_COUNT);
@@ -34,7 +37,8 @@ type
   fragment_state_t: enum {FRAGMENT_NONE, FRAGMENT_OPEN, FRAGMENT_IN, FRAGMENT_LATE, FRAGMENT_OUT};
   port_state_t: enum {PORT_IDLE, PORT_LOOKUP, PORT_RETRY, PORT_FRAGMENT};
   response_t: enum {RESPONSE_ACCEPT, RESPONSE_RETRY, RESPONSE_LATE, RESPONSE_ORPHAN,
-                    RESPONSE_DUPLICATE, RESPONSE_EVENT_DROPPED};
+                    RESPONSE_DUPLICATE, RESPONSE_EVENT_DROPPED, RESPONSE_WAIT,
+                    RESPONSE_OUT_OF_WINDOW};
 
   class_config_t: record
     enabled: boolean;
@@ -50,6 +54,14 @@ type
     handle: handle_t;
     wake: boolean;
     expired: boolean;
+    agreement: boolean;
+    corrupt: boolean;
+  end;
+
+  header_mark_t: record
+    valid: boolean;
+    id: id_t;
+    port: port_t;
   end;
 
   descriptor_t: record
@@ -125,12 +137,17 @@ var
   newest_open: array [class_t] of id_register_t;
   newest_accepted: array [class_t] of id_register_t;
   newest_processed: id_register_t;
+  newest_id: id_register_t;
+  candidate: header_mark_t;
   free_shares: array [class_t] of share_t;
 
   queue: array [class_t] of queue_t;
   last_emitted: array [class_t] of id_register_t;
 
   ghost: array [id_t] of ghost_event_t;
+  faulty_port: header_mark_t;
+  candidate_corrupt: boolean;
+  first_ids: boolean;
 
 -- Serial arithmetic on event IDs
 
@@ -149,12 +166,41 @@ begin
   return distance((newest + 1) % ID_COUNT, x) <= ID_LIVE_SPAN;
 end;
 
--- Wake every retrying port
+function within_window(a: id_t; b: id_t): boolean;
+begin
+  return distance(a, b) <= ID_WINDOW | distance(b, a) <= ID_WINDOW;
+end;
+
+function beyond_window(id: id_t): boolean;
+begin
+  return newest_id.valid & newer(id, newest_id.id) & distance(id, newest_id.id) > ID_WINDOW;
+end;
+
+-- Confirm the candidate from another port, as every class expects both ports
+
+function confirms(id: id_t; p: port_t): boolean;
+begin
+  return candidate.valid & candidate.port != p & within_window(id, candidate.id)
+       & (!newest_id.valid | !newer(id, newest_id.id) | distance(id, newest_id.id) <= ID_QUARTER);
+end;
+
+-- Wake every port retrying for space
 
 procedure release();
 begin
   for p: port_t do
-    if port[p].state = PORT_RETRY then
+    if port[p].state = PORT_RETRY & !port[p].agreement then
+      port[p].wake := true;
+    end;
+  end;
+end;
+
+-- Wake every port waiting for agreement
+
+procedure wake_waiting();
+begin
+  for p: port_t do
+    if port[p].state = PORT_RETRY & port[p].agreement then
       port[p].wake := true;
     end;
   end;
@@ -176,6 +222,43 @@ begin
     r.valid := true;
     r.id := id;
   end;
+end;
+
+-- Move the newest ID and clear what it leaves behind
+
+procedure move_newest(id: id_t);
+begin
+  if !newest_id.valid | newer(id, newest_id.id) then
+    newest_id.valid := true;
+    newest_id.id := id;
+    for d: class_t do
+      forget(watermark[d], id);
+      forget(newest_open[d], id);
+      forget(newest_accepted[d], id);
+    end;
+    forget(newest_processed, id);
+
+    -- Force the expiry of a tombstone half the ID space behind
+    for w: way_index_t do
+      if way[w].state = WAY_TOMB & distance(id, way[w].id) >= ID_HALF then
+        way[w].state := WAY_FREE;
+        undefine way[w].id;
+        undefine way[w].class;
+      end;
+    end;
+    first_ids := false;
+  end;
+
+  -- Drop a candidate that the newest ID has passed
+  if candidate.valid & !newer(candidate.id, newest_id.id) then
+    candidate.valid := false;
+    undefine candidate.id;
+    undefine candidate.port;
+    undefine candidate_corrupt;
+  end;
+
+  -- End the wait for agreement
+  wake_waiting();
 end;
 
 -- Admission checks
@@ -420,6 +503,14 @@ begin
   end;
   newest_processed.valid := false;
   undefine newest_processed.id;
+  newest_id.valid := false;
+  undefine newest_id.id;
+  undefine candidate;
+  candidate.valid := false;
+  undefine candidate_corrupt;
+  undefine faulty_port;
+  faulty_port.valid := false;
+  first_ids := true;
   for w: way_index_t do
     way[w].state := WAY_FREE;
     undefine way[w].id;
@@ -475,9 +566,12 @@ end;
 
 -- Configurations
 
-ruleset selected_mode: mode_t; lossy_class: boolean do
+-- Each class setup is checked in a run of its own, which the run script selects
+ruleset selected_mode: mode_t do
 startstate "configure"
+var lossy_class: boolean;
 begin
+  lossy_class := CLASS_SETUP = 1;
   mode := selected_mode;
   config[0].enabled := true;
   config[0].lossless := true;
@@ -522,7 +616,7 @@ begin
   clear_run();
 end;
 
--- Issue the next event ID, once no tombstone holds it
+-- Issue the next event ID, once no tombstone or corrupted header holds it
 
 ruleset c: class_t do
 rule "issue event"
@@ -530,6 +624,9 @@ rule "issue event"
   & (burst < BURST_LIMIT | drained())
   & (mode = DATA_DRIVEN | fifo_count < FIFO_DEPTH)
   & (!source_valid | !hit_tomb((newest + 1) % ID_COUNT))
+  & (forall p: port_t do port[p].state = PORT_IDLE | !port[p].corrupt end)
+  & (!source_valid | !newest_id.valid
+     | distance((newest + 1) % ID_COUNT, newest_id.id) <= ID_QUARTER)
   & (!source_valid
      | ((forall h: handle_t do handle[h].state = HANDLE_FREE | live(handle[h].id) end)
         & (forall p: port_t do port[p].state = PORT_IDLE | live(port[p].id) end)
@@ -544,6 +641,9 @@ begin
   end;
   source_valid := true;
   newest := n;
+  if distance(n, 0) > ID_WINDOW then
+    first_ids := false;
+  end;
   if drained() then
     burst := 1;
   else
@@ -558,13 +658,7 @@ begin
   ghost[n].closed := false;
   ghost[n].dropped := false;
 
-  -- Clear the registers and order checks that leave the live span
-  for d: class_t do
-    forget(watermark[d], n);
-    forget(newest_open[d], n);
-    forget(newest_accepted[d], n);
-  end;
-  forget(newest_processed, n);
+  -- Clear the order checks that leave the live span
   for d: class_t do
     if last_emitted[d].valid & !live(last_emitted[d].id) then
       last_emitted[d].valid := false;
@@ -596,7 +690,33 @@ begin
   port[p].id := id;
   port[p].class := class_of[id];
   port[p].expired := false;
+  port[p].corrupt := false;
   undefine port[p].wake;
+  port[p].agreement := false;
+end;
+end;
+
+-- One faulty port sends a header whose ID no real event has, beyond the window
+
+-- The newest ID moves no further than the newest issued ID, so the corrupted ID stays beyond the window.
+ruleset p: port_t; c: class_t do
+rule "port corrupted header"
+  mode = DATA_DRIVEN & source_valid & config[c].enabled & !config[1].enabled
+  & port[p].state = PORT_IDLE
+  & (!faulty_port.valid | faulty_port.port = p)
+  & (newest_id.valid -> distance(newest, newest_id.id) <= ID_WINDOW)
+  & (!newest_id.valid -> first_ids)
+==>
+begin
+  faulty_port.valid := true;
+  faulty_port.port := p;
+  port[p].state := PORT_LOOKUP;
+  port[p].id := (newest + ID_WINDOW + 1) % ID_COUNT;
+  port[p].class := c;
+  port[p].expired := false;
+  port[p].corrupt := true;
+  undefine port[p].wake;
+  port[p].agreement := false;
 end;
 end;
 
@@ -611,8 +731,11 @@ begin
   undefine port[p].wake;
 end;
 
+-- The wait is timed from the first answer, so a re-send does not restart it.
+-- A corrupted header judged after the wait sets the newest ID unchecked, so it is left out.
 rule "port orphan wait limit"
-  mode = TRIGGER_DRIVEN & port[p].state = PORT_RETRY & !port[p].expired
+  port[p].state = PORT_RETRY & !port[p].expired
+  & (mode = TRIGGER_DRIVEN | (port[p].agreement & !port[p].corrupt))
 ==>
 begin
   port[p].state := PORT_LOOKUP;
@@ -648,6 +771,7 @@ begin
   undefine port[p].handle;
   undefine port[p].expired;
   undefine port[p].wake;
+  undefine port[p].corrupt;
 end;
 end;
 
@@ -658,10 +782,20 @@ rule "lane header"
   port[p].state = PORT_LOOKUP
   & (handle[n].state = HANDLE_FREE | free_handle_count() = 0)
 ==>
-var id: id_t; c: class_t; h: handle_t; response: response_t;
+var id: id_t; c: class_t; h: handle_t; response: response_t; judged: boolean; confirming: boolean;
+    marks_before: array [class_t] of id_register_t; ways_before: array [way_index_t] of way_t;
+    newest_before: id_register_t;
 begin
   id := port[p].id;
   c := port[p].class;
+  marks_before := watermark;
+  ways_before := way;
+  newest_before := newest_id;
+  confirming := !hit_open(id) & !hit_tomb(id) & (!newest_id.valid | beyond_window(id)) & confirms(id, p);
+
+  if port[p].corrupt then
+    assert !hit_open(id) & !hit_tomb(id) "corrupted ID held by the table";
+  end;
 
   if hit_open(id) then
     h := way[open_way(id)].handle;
@@ -678,6 +812,12 @@ begin
     assert ghost[id].closed "header of a new event dropped by the tombstone of an earlier use of its ID";
     -- Late and refused fragments end alike, so the tombstone keeps no close reason
     response := RESPONSE_LATE;
+  elsif mode = DATA_DRIVEN & !newest_id.valid & !port[p].expired & !confirms(id, p) then
+    response := RESPONSE_WAIT;
+  elsif mode = DATA_DRIVEN & beyond_window(id) & !confirms(id, p) then
+    response := RESPONSE_OUT_OF_WINDOW;
+  elsif port[p].corrupt then
+    error "corrupted header judged";
   elsif covers(watermark[c], id) then
     response := RESPONSE_LATE;
   elsif mode = TRIGGER_DRIVEN then
@@ -702,15 +842,60 @@ begin
     response := RESPONSE_EVENT_DROPPED;
   end;
 
+  -- Move the newest ID by a judged data-driven header
+  judged := mode = DATA_DRIVEN & response != RESPONSE_WAIT & response != RESPONSE_OUT_OF_WINDOW;
+  if judged then
+    if confirming then
+      candidate.valid := false;
+      undefine candidate.id;
+      undefine candidate.port;
+      undefine candidate_corrupt;
+    end;
+    move_newest(id);
+  end;
+
+  -- Hold the header as the candidate until another port agrees
+  if response = RESPONSE_WAIT then
+    if !(candidate.valid & candidate.port = p & candidate.id = id) then
+      wake_waiting();
+    end;
+    candidate.valid := true;
+    candidate.id := id;
+    candidate.port := p;
+    candidate_corrupt := port[p].corrupt;
+  end;
+
+  -- Make an out-of-window header the jump candidate
+  if response = RESPONSE_OUT_OF_WINDOW & newest_id.valid then
+    if !port[p].corrupt then
+      assert !(candidate.valid & !candidate_corrupt & candidate.port != p
+               & within_window(id, candidate.id))
+             "a real jump cost out-of-window fragments from two ports";
+    end;
+    candidate.valid := true;
+    candidate.id := id;
+    candidate.port := p;
+    candidate_corrupt := port[p].corrupt;
+  end;
+
+  -- Check that a corrupted header moved nothing
+  if port[p].corrupt then
+    assert newest_id = newest_before "corrupted header moved the newest ID";
+    assert watermark = marks_before "corrupted header moved a watermark";
+    assert way = ways_before "corrupted header changed a remembered event";
+  end;
+
   -- Respond to the port
   switch response
   case RESPONSE_ACCEPT:
     assert !ghost[id].dropped "header accepted into a dropped event";
     port[p].handle := h;
     port[p].state := PORT_FRAGMENT;
-  case RESPONSE_RETRY:
+    undefine port[p].agreement;
+  case RESPONSE_RETRY, RESPONSE_WAIT:
     -- A retry waits for a release after this decision, not after the response arrives
     port[p].wake := false;
+    port[p].agreement := response = RESPONSE_WAIT;
     port[p].state := PORT_RETRY;
   else
     port[p].state := PORT_IDLE;
@@ -718,6 +903,8 @@ begin
     undefine port[p].class;
     undefine port[p].expired;
     undefine port[p].wake;
+    undefine port[p].corrupt;
+    undefine port[p].agreement;
   end;
 end;
 end;
@@ -749,6 +936,7 @@ begin
     drop_event(id, c);
   end;
   advance(newest_processed, id);
+  move_newest(id);
   release();
 
   -- Pop the trigger FIFO
@@ -766,7 +954,7 @@ end;
 
 ruleset w: way_index_t do
 rule "expire tombstone"
-  way[w].state = WAY_TOMB & distance(newest, way[w].id) > ID_EXPIRY_SPAN
+  way[w].state = WAY_TOMB & newest_id.valid & distance(newest_id.id, way[w].id) > ID_EXPIRY_SPAN
 ==>
 begin
   way[w].state := WAY_FREE;

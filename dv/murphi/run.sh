@@ -4,9 +4,9 @@ set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 source_dir="$root/dv/murphi"
-build_dir="$root/build/murphi"
+build_dir="${MODEL_BUILD_DIR:-$root/build/murphi}"
 limit_seconds=300
-models="evb_protocol evb_id_lane evb_out_of_order"
+models="${MODEL_NAMES:-evb_protocol:CLASS_SETUP=0 evb_protocol:CLASS_SETUP=1 evb_id_lane evb_out_of_order}"
 
 # Verifier threads, 0 for every core
 threads=${MODEL_THREADS:-0}
@@ -21,9 +21,28 @@ done
 mkdir -p "$build_dir"
 
 status=0
-for model in $models; do
+for entry in $models; do
+  model=${entry%%:*}
+  source="$source_dir/$model.m"
+
+  # Set one constant of the model for a run of its own
+  if [ "$entry" != "$model" ]; then
+    setting=${entry#*:}
+    name=${setting%%=*}
+    value=${setting#*=}
+    model="${model}_${name,,}_${value}"
+    echo "model: $model: setting $name to $value"
+    sed "s/^\(  $name: \).*;/\1$value;/" "$source" >"$build_dir/$model.m"
+    if ! grep -q "^  $name: $value;" "$build_dir/$model.m"; then
+      echo "model: $model: constant $name not found" >&2
+      status=1
+      continue
+    fi
+    source="$build_dir/$model.m"
+  fi
+
   echo "model: $model: generating the verifier"
-  if ! rumur --threads "$threads" --deadlock-detection stuck --output "$build_dir/$model.c" "$source_dir/$model.m"; then
+  if ! rumur --threads "$threads" --deadlock-detection stuck --output "$build_dir/$model.c" "$source"; then
     echo "model: $model: rumur failed" >&2
     status=1
     continue
