@@ -1,30 +1,36 @@
 Event table protocol models
 ===========================
 
-The event table's open, lookup, close, expiry, retire, late and free protocol is
-model-checked in Murphi with rumur. Three models cover it. The message model
-checks the protocol between the units as asynchronous messages. The ID lane
-model checks the four-stage lookup pipeline cycle by cycle against an atomic
-reference. The out-of-order model checks, also as messages, the out-of-order
-opens of an ID-ordered class in data-driven mode, the scheduler's out-of-order
-set and its places, the watermark and the offer delay. All are small on
-purpose: they use the smallest sizes at which requests meet on one handle, one
-set, one table entry and one out-of-order place.
+The event table's open, lookup, close, expiry, retire, late and free protocol,
+with the newest ID and its header ID window, is model-checked in Murphi with
+rumur. Three models cover it. The message model checks the protocol between
+the units as asynchronous messages. The ID lane model checks the four-stage
+lookup pipeline cycle by cycle against an atomic reference. The out-of-order
+model checks, also as messages, the out-of-order opens of an ID-ordered class
+in data-driven mode, the scheduler's out-of-order set and its places, the
+watermark and the offer delay. All are small on purpose: they use the
+smallest sizes at which requests meet on one handle, one set, one table entry,
+one out-of-order place and one jump candidate.
 
 Running the models
 ------------------
 
 You run the models with ``make model``. The target calls ``dv/murphi/run.sh``,
 which generates each verifier with rumur, compiles it with ``cc -O2 -mcx16``
-under ``build/murphi/`` and runs it with a limit of five minutes. The script
-prints each step and fails if rumur or the compiler is missing, a model does not
-compile, an invariant or assertion fails, or a run does not complete. The full
-verifier output, with any error trace, is left in ``build/murphi/<model>.log``.
-The models are not part of CI.
+under ``build/murphi/`` and runs it with a limit of five minutes. The message
+model is checked in two runs, one per class setup, because both setups
+together take longer than that. The script sets the model's ``CLASS_SETUP``
+constant in a copy under ``build/murphi/`` for each run. It prints each step
+and fails if rumur or the compiler is missing, a model does not compile, an
+invariant or assertion fails, or a run does not complete. The full verifier
+output, with any error trace, is left in ``build/murphi/<model>.log``. The
+models are not part of CI.
 
 Install rumur from the Debian package of that name. The verifiers use every
 core of the machine they are generated on, unless you limit their threads with
-``MODEL_THREADS`` (for example ``make model MODEL_THREADS=2``).
+``MODEL_THREADS`` (for example ``make model MODEL_THREADS=2``). You can put the
+build folder elsewhere with ``MODEL_BUILD_DIR`` and run a subset with
+``MODEL_NAMES`` (for example ``MODEL_NAMES=evb_id_lane``).
 
 Message model
 -------------
@@ -47,12 +53,15 @@ header that hits it is late and an accept that hits it is rejected, whatever
 the watermarks. An open or refusal takes the first free way, else the first
 tombstone.
 
-The table forgets a tombstone by expiry, which frees its way. The model can
-free a tombstone at any step once the newest issued ID is more than 1 past it,
-the scaled counterpart of a quarter of the ID space, and does not issue an ID
-while a tombstone of it is held, the counterpart of the forced expiry before
-half the space. A tombstone in way 1 can therefore stay while events open one
-at a time in way 0 until its ID is about to return.
+The block's newest ID is a register of its own. Accepts move it in
+trigger-driven mode and judged headers move it in data-driven mode. The model
+has no accepts in data-driven mode, where they move nothing. The table forgets
+a tombstone by expiry, which frees its way. The model can free a tombstone at
+any step once the newest ID is more than 2 past it, the scaled counterpart of
+2^30, and frees it in the step that moves the newest ID 4 past it, the
+counterpart of 2^31. It also issues no ID while a tombstone of it is held.
+The class registers are cleared in the step that moves the newest ID more
+than 2 past them.
 
 It checks:
 
@@ -84,10 +93,13 @@ It checks:
    * - Table
      - 1 set of 2 ways and no CAM, so every ID collides
    * - Event IDs
-     - modulo 6 (newer means 1 or 2 ahead). Registers more than 2 behind the
-       newest issued ID are cleared at its issue. A tombstone can be freed
-       once the newest issued ID is more than 1 past it, and is freed before
-       its ID is issued again
+     - modulo 8 (newer means 1 to 3 ahead). Registers more than 2 behind the
+       newest ID are cleared when it moves. A tombstone can be freed once the
+       newest ID is more than 2 past it, and is freed when the newest ID moves
+       4 past it or before its ID is issued again
+   * - ID window
+     - 1. A header 2 newer than the newest ID is beyond the window, and one 3
+       newer is always out of window
    * - Classes
      - class 0 lossless, class 1 lossy and completion-ordered where enabled
    * - Shares
@@ -99,10 +111,11 @@ It checks:
    * - Events
      - at most 2 issued between drained states
 
-Four configurations are checked in one run: trigger-driven and data-driven
-building, each with class 0 ID-ordered and discarding on timeout, or with class
-0 completion-ordered, forwarding partial events, beside the lossy class 1. A
-start-of-run command is accepted whenever the block is drained.
+Four configurations are checked in two runs. Each run takes one class setup
+in trigger-driven and in data-driven building. Setup 0 has class 0 ID-ordered
+and discarding on timeout. Setup 1 has class 0 completion-ordered and
+forwarding partial events, beside the lossy class 1. A start-of-run command is
+accepted whenever the block is drained.
 
 The message model leaves out the following, to finish within five minutes:
 
@@ -110,25 +123,97 @@ The message model leaves out the following, to finish within five minutes:
   after a newer one exists is not covered here (the out-of-order model covers
   it in data-driven mode);
 * IDs advance only while every open event, port and queued accept stays within
-  the live span of the 3 newest IDs. Registers do not hold IDs back, and a
-  tombstone holds back only the issue of its own ID until it is freed. The
-  2^30 rule and the expiry are judged against the newest issued ID rather than
-  the newest ID that a header or accept has carried;
+  the live span of the 3 newest IDs, and while the newest ID is at most 2
+  behind. Registers do not hold IDs back, and a tombstone holds back only the
+  issue of its own ID until it is freed. A real jump of more than 2^30, which
+  the specification says needs a run start, is not covered;
 * the CAM. With 2 handles and 2 ways the table never runs out of entries, so
   the CAM reservation and a lossless refusal for want of a table entry are not
   covered here (the ID lane model keeps 1 way and 1 CAM entry);
 * liveness. A liveness run takes longer than the safety run, which is
   already close to the five-minute limit, so ``make model`` checks safety
   only. The property that the block can drain from every state was checked
-  once by hand, with the line ``liveness "block drains" drained();`` added to
-  a copy of the model and two verifier threads. It holds: 8,688,843 states in
-  513 s;
+  by hand, with the line ``liveness "block drains" drained();`` added to a
+  copy of the model and two verifier threads. Because a port waiting for
+  agreement is not drained, it also shows that every such wait can end. It
+  held for setup 0 (6,291,151 states in 426 s) and setup 1 (6,522,187 states
+  in 424 s);
 * a single destination, with no destination policy and no deficit round robin;
 * cells are counted as shares, with one share per fragment;
 * the release counter is modelled as a wake flag set by every later release, and
   the orphan wait limit may pass at any time;
 * the configuration load while drained, BUSY, and link faults other than lost
   fragments and repeated headers.
+
+Header ID window
+~~~~~~~~~~~~~~~~
+
+In data-driven mode every header that misses the open events and tombstones
+goes through the window before it is judged. The model keeps the jump
+candidate as one register of ID and port, which also serves as the header
+waiting for agreement while there is no newest ID. The ID space is scaled
+from 2^32 to 8, so 2^31 becomes 4, 2^30 becomes 2 and ``ID_WINDOW`` is 1, the
+scaled counterpart of its largest value, 2^29. A header 2 newer than the newest
+ID is beyond the window and a header 3 newer is more than 2^30 ahead and
+always out of window. Both classes expect both ports, so only a header from
+the other port can confirm the candidate.
+
+With a newest ID, a header beyond the window that does not confirm the
+candidate is dropped as out of window and becomes the candidate. A header
+that confirms it is judged, moves the newest ID and clears the candidate. The
+candidate is cleared in the step that moves the newest ID to it or past it.
+With no newest ID, after the start state or a run start, a header that does
+not confirm the candidate is answered retry for agreement and becomes the
+candidate. A port holding such a header is woken when the candidate changes
+or the newest ID is set. Its wait limit (``ORPHAN_WAIT``) can pass at any step
+while it holds the header, whether or not it has been woken since, because
+the wait counts from the first retry answer. The header it then sends is
+judged as usual.
+
+The source issues a new ID only while it is at most 2 newer than the newest
+ID, so a real jump of the IDs stays within 2^30 and can be followed. A real
+jump happens whenever the ports lose the headers of an ID or a newer header
+is looked up before an older one. One faulty port, the same for the whole
+run, can send corrupted headers in the class setup without the lossy class.
+A corrupted header carries the ID 2 past the newest issued ID, which no real
+event has. It is sent only while the newest ID is at most 1 behind the newest
+issued ID, or among the first two IDs of a run with no newest ID, so its ID
+stays beyond the window until it is looked up. The source issues no ID while a
+port holds a corrupted header. The faulty port can repeat its corruption, so
+it also stands for a link with a constant offset on its IDs.
+
+The window adds these checks:
+
+* a corrupted header is never judged, hits no open event or tombstone, and
+  leaves the newest ID, the watermarks and the ways as they were;
+* a real jump costs one out-of-window fragment. A real header is never out of
+  window while the candidate is a real header of the other port within the
+  window of its ID;
+* a port waiting for agreement always has an enabled step. Deadlock detection
+  covers it, with the wait limit as the step that ends a wait that nothing
+  agrees with, and the liveness run (see the list above) shows that every
+  wait can end, also with two ports of which one is faulty.
+
+The data check above also covers the window. Every header ends in exactly one
+answer, and a real fragment dropped as out of window is counted as dropped,
+so every fragment of a real event is built or accounted for.
+
+Agreement at a run start, a wait ended by its limit, a waiting header
+replaced by one of another port, a corrupted header that waits or is out of
+window, a real header out of window and a real jump confirmed are all
+reached. This was confirmed by a run of setup 0 with an error placed on each
+of these outcomes.
+
+For the window the model also leaves out the following:
+
+* the wait limit of a corrupted header. The header would then be judged and
+  set the newest ID, which *Brandenburg-EVB interface specification*, section
+  Header ID window, lists as a case the window does not cover (see case 13);
+* corrupted headers in setup 1, and corrupted IDs within the window or behind
+  the newest ID, which are judged as real ones;
+* the drops before the window (a disabled port, a port not expected by its
+  class, a duplicate of the port's previous ID) and classes with one expected
+  port, so a port never confirms its own candidate.
 
 ID lane model
 -------------
@@ -188,6 +273,18 @@ also be late (see case 12). A refusal (a retry, a held accept or a lossy drop)
 may differ from the reference only where a release happened between stage 3
 and stage 4 (see test case 6).
 
+In data-driven mode the lane also holds the newest ID and the jump candidate,
+which stage 4 writes in the order of the reference. Stage 3 judges a header
+that missed against both, with the stage 4 write forwarded. With no newest ID
+the header is answered retry for agreement unless it confirms the candidate.
+With a newest ID, a header more than 1 newer is out of window unless it
+confirms the candidate, and both answers make the header the candidate. A
+judged header moves the newest ID. The reference judges the window in the
+same way when it steps, so every window answer must equal the reference
+answer. A wait, a waiting header replaced, agreement, an out-of-window answer
+and a confirmed jump are all reached, as a run with an error placed on each
+showed.
+
 .. list-table:: ID lane model sizes
    :header-rows: 1
 
@@ -208,11 +305,15 @@ and stage 4 (see test case 6).
      - 4
    * - Accepts
      - 0 to 2 in order, one in the lane at a time
+   * - ID window
+     - 1, in data-driven mode
 
 Both building modes, each with the class lossless or lossy, are checked in
-one run. The ID lane model leaves out ID wraparound, the newest ID and the
-2^30 rule (the expiry can come at any cycle, and the starting tombstone stands
-for an earlier use of ID 0), the class of a tombstone (a hit counts whatever
+one run. The ID lane model leaves out ID wraparound and the 2^30 rule (the
+expiry can come at any cycle, and the starting tombstone stands for an earlier
+use of ID 0), the newest ID in trigger-driven mode, the wake and the wait
+limit of a header waiting for agreement (a port can send it again at any
+cycle, so a wait can last for ever, and the message model covers its end), the class of a tombstone (a hit counts whatever
 the class), more than one way per set (an open can only take the one way, so
 the choice of a free way over a tombstone is covered by the message model
 alone), completion-ordered classes, other sets (every operation hits the
@@ -321,7 +422,10 @@ minutes:
   counterpart of 2^30, and the check of a header far older than the newest
   opened ID never fires at this size;
 * destination policy, deficit round robin and the registered compare of the
-  head choice.
+  head choice;
+* the newest ID and its window. A header dropped as out of window is a lost
+  fragment here, which the model covers, and the wait for agreement at a run
+  start is covered by the message model.
 
 The ID lane model is not extended for out-of-order opens. The decide stage
 against the watermark update and the place credits, cycle by cycle, is not
@@ -330,10 +434,10 @@ model-checked.
 Results
 -------
 
-The figures are those of one ``make model MODEL_THREADS=2`` run on an 8-core
-machine shared with other jobs, under a load of about 7 to 10. Run times
-depend on the load, and the message model is the closest to the five-minute
-limit.
+The figures are those of one run of each model with ``MODEL_THREADS=2``, as
+``make model`` runs them, on an 8-core machine shared with other jobs under a
+load of about 5 to 10. Run times depend on the load. The two runs of the
+message model are the closest to the five-minute limit.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -343,15 +447,20 @@ limit.
      - Rules fired
      - Run time
      - Result
-   * - evb_protocol
-     - 8,688,843
-     - 49,264,798
-     - 228 s
-     - no error (liveness in a separate run)
+   * - evb_protocol, setup 0
+     - 6,291,151
+     - 37,358,930
+     - 183 s
+     - no error
+   * - evb_protocol, setup 1
+     - 6,522,187
+     - 33,539,727
+     - 188 s
+     - no error
    * - evb_id_lane
-     - 2,741,900
-     - 6,797,583
-     - 154 s
+     - 2,745,624
+     - 6,801,457
+     - 144 s
      - no error
    * - evb_out_of_order
      - 5,335,519
@@ -371,7 +480,12 @@ The counterexamples below were found by these runs:
 * case 10, a run of the message model with a tombstone rule that was proposed
   for *Brandenburg-EVB interface specification*, section Late fragments, and
   not adopted;
-* cases 11 and 12, the first runs of the ID lane model with tombstone expiry.
+* cases 11 and 12, the first runs of the ID lane model with tombstone expiry;
+* cases 13 to 15, runs of the message model with the header ID window as
+  first drafted for *Brandenburg-EVB interface specification*, section Header
+  ID window;
+* case 16, a run of the ID lane model with the window registers read in
+  stage 3 without the stage 4 write.
 
 The models now contain the fix, and each decision must go into the
 specification.
@@ -496,6 +610,50 @@ specification.
     accepts either, and *Brandenburg-EVB interface specification*, section
     Requests that meet, lists the race.
 
+13. **Corrupted header starts the run** (message model, data-driven). After
+    the start, port 0 sends the header of event 0 and port 1 a corrupted
+    header with ID 2. Port 0's header is answered retry for agreement. Port
+    1's header does not lie within the window of ID 0, so it is answered retry
+    as well and takes the place of the waiting header. Port 1's wait limit
+    passes first, and its header is judged as usual. It opens event 2, which
+    no source has sent, and sets the newest ID to 2. At full size the real
+    IDs then lie far behind or far ahead of the newest ID. Decision: the
+    specification keeps this outcome and lists it among the cases the window
+    does not cover. The model leaves out the wait limit of a corrupted header,
+    so the real header ends every such wait.
+
+14. **Port confirms its own jump** (message model, data-driven, with a
+    candidate confirmed by any header newer than it by 1 to ``ID_WINDOW``).
+    The newest ID is 0. The faulty port sends a corrupted header with ID 2,
+    which is out of window and becomes the candidate. Event 1 is issued, and
+    the same port sends a corrupted header with ID 3. It is newer than the
+    candidate by 1, so it confirms it, is judged, opens event 3 and moves the
+    newest ID to 3. A link whose IDs are off by a constant does this with its
+    second header. Decision: a header confirms the candidate from another
+    port. The candidate's own port confirms it only for a class that expects
+    that port alone, where nothing else can.
+
+15. **Real jump costs two fragments** (message model, data-driven, with a
+    candidate confirmed only by its own ID from another port or by a newer
+    ID, and without corrupted headers). The newest ID is 0. Event 1 is issued
+    and lost on both links. Port 1 sends the header of event 2, then event 3
+    is issued and port 0 sends its header. Port 0's header of ID 3 is looked
+    up first, is out of window and becomes the candidate. Port 1's header of
+    ID 2 is older than the candidate, so it does not confirm it and is out of
+    window as well. Ports that lag each other by one event lose a fragment
+    each at every jump. Decision: a header from another port confirms the
+    candidate when its ID lies within ``ID_WINDOW`` of it, older, equal or
+    newer.
+
+16. **Window registers read before the stage 4 write** (ID lane,
+    data-driven, with the newest ID and the candidate taken in stage 3 from
+    their registers alone). Port 0's header of ID 0 is judged and sets the
+    newest ID in stage 4. Port 1's header of ID 1 is decided in stage 3 in the
+    same cycle, finds no newest ID and is answered retry for agreement, where
+    the reference judges it and opens event 1. Decision: the newest ID and
+    the candidate are forwarded from stage 4 to stage 3, as the watermark and
+    the newest processed accept are.
+
 Other decisions
 ---------------
 
@@ -518,6 +676,15 @@ These were needed to write the models and must also go into the specification.
 * A lossy refusal chooses the way of its tombstone in the decision, as an open
   does. If every way was open then, no tombstone is written, even when a way
   is retired before the write.
+* The wait limit of a header waiting for agreement counts from its first
+  retry answer. If a re-send restarted it, two ports whose headers disagree
+  would wake each other for ever.
+* A tombstone must be forgotten by the time the newest ID has moved half the
+  ID space past it, as the specification requires, and not only before its
+  ID returns. A header that hits a tombstone is judged and moves the newest
+  ID, so a corrupted ID that met the tombstone of an earlier lap would move
+  it. The message model frees a tombstone in the step that moves the newest
+  ID half the ID space past it.
 
 Open points
 -----------
@@ -650,3 +817,36 @@ The expected outcomes assume the decisions above.
        the 4 cycles around the deadline).
      - The header is an orphan or late, and is counted and recorded once as
        such.
+   * - Corrupted header starts the run
+     - Data-driven, two ports, ``ID_WINDOW`` 16. After a run start, port 1
+       sends a header with ID 2^28 and port 0 the header of event 0 one cycle
+       later. Neither port sends another header until ``ORPHAN_WAIT`` cycles
+       have passed.
+     - Both headers are answered retry for agreement and wake each other.
+       Port 1's wait ends first, and its header opens event 2^28 and sets the
+       newest ID to 2^28, as the specification lists among the cases the
+       window does not cover. Port 0's header is then judged and opens event
+       0.
+   * - Port confirms its own jump
+     - Data-driven, two ports expected by the class, ``ID_WINDOW`` 16. Run
+       events 0 to 9 on both ports. Then port 1 sends IDs 2^28 + 10 and
+       2^28 + 11 while port 0 sends 10 and 11.
+     - Both headers of port 1 are out of window and counted in
+       ``OUT_OF_WINDOW_FRAGS``. The newest ID stays below 2^28, and events 10
+       and 11 are built from port 0 and time out without port 1.
+   * - Real jump with lagging ports
+     - Data-driven, two ports, ``ID_WINDOW`` 16. Run events 0 to 9, then skip
+       to 1,000. Port 0 sends 1,001 before port 1 sends 1,000, so that
+       port 0's header is looked up first.
+     - Port 0's header of 1,001 is out of window. Port 1's header of 1,000
+       confirms it and opens event 1,000, and every later header is judged.
+       ``OUT_OF_WINDOW_FRAGS`` is 1.
+   * - Window registers forwarded
+     - Data-driven, two ports, ``ID_WINDOW`` 16, after a run start. Port 0
+       sends event 0 and port 1 event 1 so that their lookups are one cycle
+       apart, in both orders. Then, after event 9, both ports send event 100
+       one cycle apart.
+     - The first header of the run waits for agreement, the second confirms
+       it, and both events open. The first header of event 100 is out of
+       window, the second confirms it and opens event 100, which times out
+       without the first port's fragment. ``OUT_OF_WINDOW_FRAGS`` is 1.
