@@ -47,6 +47,8 @@ module evb_id_window
     output wake_count_t wait_wake_count_o
 );
 
+  localparam int unsigned HalfW = EventIdW / 2;
+
   // Header against the newest ID
   typedef struct packed {
     logic newer;
@@ -96,9 +98,26 @@ module evb_id_window
   wake_count_t wake_count_d;
   wake_count_t wake_count_q;
 
-  // Distance of 1 to 2^31 - 1, so the first ID is newer
-  function automatic logic forward(event_id_t distance);
-    return !distance[EventIdW-1] && (distance != '0);
+  // Subtract by halves with a carry select
+  // The compare stage holds a 32-bit subtract and its test, so the upper half is formed for
+  // both borrows of the lower half and picked late to keep the chain short.
+  function automatic event_id_t difference(event_id_t first, event_id_t second);
+    logic [HalfW:0] low;
+    logic [EventIdW-HalfW-1:0] high_plain;
+    logic [EventIdW-HalfW-1:0] high_borrow;
+    low = {1'b0, first[HalfW-1:0]} - {1'b0, second[HalfW-1:0]};
+    high_plain = first[EventIdW-1:HalfW] + ~second[EventIdW-1:HalfW] + 1'b1;
+    high_borrow = first[EventIdW-1:HalfW] + ~second[EventIdW-1:HalfW];
+    return {low[HalfW] ? high_borrow : high_plain, low[HalfW-1:0]};
+  endfunction
+
+  // First ID newer than the second
+  // The zero test compares the operands rather than the difference, so it runs beside the
+  // carry chain and not after it.
+  function automatic logic newer_than(event_id_t first, event_id_t second);
+    event_id_t distance;
+    distance = difference(first, second);
+    return !distance[EventIdW-1] && (first != second);
   endfunction
 
   // Exactly one port in the mask
@@ -111,10 +130,11 @@ module evb_id_window
                                                    event_id_t newest);
     newest_flags_t flags;
     event_id_t ahead;
-    ahead = id - newest;
-    flags.newer = forward(ahead);
-    flags.beyond = flags.newer && forward(below - newest);
-    flags.distant = !ahead[EventIdW-1] && ahead[EventIdW-2] && (ahead[EventIdW-3:0] != '0);
+    ahead = difference(id, newest);
+    flags.newer = newer_than(id, newest);
+    flags.beyond = flags.newer && newer_than(below, newest);
+    flags.distant = !ahead[EventIdW-1] && ahead[EventIdW-2] &&
+        (id[EventIdW-3:0] != newest[EventIdW-3:0]);
     return flags;
   endfunction
 
@@ -126,16 +146,16 @@ module evb_id_window
     event_id_t ahead;
     logic newer_than_window;
     logic older_than_window;
-    ahead = id - mark;
-    newer_than_window = forward(below - mark);
-    older_than_window = forward(mark - above);
+    ahead = difference(id, mark);
+    newer_than_window = newer_than(below, mark);
+    older_than_window = newer_than(mark, above);
     if (port != mark_port) begin
       flags.confirms = !newer_than_window && !older_than_window;
     end else begin
-      flags.confirms = single && forward(ahead) && !newer_than_window;
+      flags.confirms = single && newer_than(id, mark) && !newer_than_window;
     end
-    flags.same = (ahead == '0) && (port == mark_port);
-    flags.reached = !(ahead[EventIdW-1] && (ahead[EventIdW-2:0] != '0));
+    flags.same = (id == mark) && (port == mark_port);
+    flags.reached = !(ahead[EventIdW-1] && (id[EventIdW-2:0] != mark[EventIdW-2:0]));
     return flags;
   endfunction
 
