@@ -619,7 +619,8 @@ header confirms the candidate in either of two ways:
   expects exactly one enabled port, and its ID is newer than the candidate's
   by 1 to ``ID_WINDOW``.
 
-A confirmed candidate is cleared. So a real jump of the IDs on several ports
+A header that confirms the candidate clears it, whether or not the header
+lay beyond the window. So a real jump of the IDs on several ports
 costs one out-of-window fragment, and a corrupted ID never confirms itself.
 The candidate is also forgotten once the newest ID has reached or passed it,
 and it is cleared by reset and by the start-of-run command. A configuration
