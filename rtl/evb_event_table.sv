@@ -80,6 +80,7 @@ module evb_event_table
   cam_entry_t [NumCamEntries-1:0] cam;
   logic [NumClasses-1:0] cam_class_used;
   tag_write_t table_write;
+  way_write_t way_write;
   logic [NumCommitSlots-1:0] retire_valid;
   retire_t [NumCommitSlots-1:0] retire;
 
@@ -191,6 +192,7 @@ module evb_event_table
       .cam_used_i          (cam_used_o),
       .cam_class_used_i    (cam_class_used),
       .table_write_o       (table_write),
+      .way_write_o         (way_write),
       .handle_open_valid_o (handle_open_valid),
       .handle_open_o       (handle_open),
       .handle_join_valid_o (handle_join_valid),
@@ -247,6 +249,7 @@ module evb_event_table
       .clear_tombs_i    (run_start_i),
       .expire_quarters_i(expire_quarters),
       .write_i          (table_write),
+      .way_write_i      (way_write),
       .retire_valid_i   (retire_valid),
       .retire_i         (retire),
       .way_status_o     (way_status),

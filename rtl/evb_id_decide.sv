@@ -67,12 +67,15 @@ module evb_id_decide
     output logic        header_expected_o,
     output logic        out_of_order_open_o,
     output logic        out_of_order_full_o,
+    output logic        header_at_admission_o,
+    output logic        header_granted_o,
 
     // Accept result
     output logic accept_open_o,
     output logic accept_drop_event_o,
     output logic accept_wait_o,
-    output logic accept_reject_o
+    output logic accept_reject_o,
+    output logic accept_at_admission_o
 );
 
   logic trigger_mode;
@@ -91,6 +94,10 @@ module evb_id_decide
   logic accept_wait;
   logic accept_reject;
   logic header_out_of_order;
+  logic header_at_admission;
+  logic admission_reached;
+  logic header_granted;
+  logic accept_at_admission;
   frag_cells_t [NumClasses-1:0] class_grant;
   frag_cells_t [NumClasses-1:0] class_return;
   logic [NumClasses-1:0] class_truncated;
@@ -147,12 +154,14 @@ module evb_id_decide
         id_newer(newest_open_i[cls].id, id);
     accept_pending = (!newest_processed_i.valid || id_newer(id, newest_processed_i.id)) &&
         !header_i.wait_expired;
+    header_granted = admissible_i && (!header_out_of_order || place_available_i);
 
     header_open = 1'b0;
     header_join = 1'b0;
     header_drop_event = 1'b0;
     header_orphan = 1'b0;
     header_out_of_window = 1'b0;
+    admission_reached = 1'b0;
     out_of_order_open = 1'b0;
     out_of_order_full = 1'b0;
     response = '{
@@ -204,7 +213,8 @@ module evb_id_decide
       end
     end else if (late_by_span) begin
       response.reason = DropLate;
-    end else if (admissible_i && (!header_out_of_order || place_available_i)) begin
+    end else if (header_granted) begin
+      admission_reached = 1'b1;
       header_open = 1'b1;
       out_of_order_open = header_out_of_order;
       response.disp = DispAccept;
@@ -212,6 +222,7 @@ module evb_id_decide
       response.grant = grant;
       response.truncated = grant_truncated;
     end else begin
+      admission_reached = 1'b1;
       out_of_order_full = header_out_of_order && !place_available_i;
       if (cfg_i.cls[cls].lossless) begin
         response.disp = DispRetry;
@@ -228,9 +239,17 @@ module evb_id_decide
       header_drop_event = 1'b0;
       header_orphan = 1'b0;
       header_out_of_window = 1'b0;
+      admission_reached = 1'b0;
       out_of_order_open = 1'b0;
       out_of_order_full = 1'b0;
     end
+
+    // Reach the admission check, with the mode tested once
+    // No header opens in trigger-driven mode, so the window verdicts need no mode term here and
+    // the mode bit stays off the way write enable.
+    header_at_admission = header_valid_i && class_port_enabled[header_cls] &&
+        !header_found_i.hit_open && !header_found_i.hit_tomb && !agree_wait_i &&
+        !out_of_window_i && !late_by_watermark && !trigger_mode && !late_by_span;
   end
 
   // Decide the accept
@@ -243,18 +262,22 @@ module evb_id_decide
     accept_drop_event = 1'b0;
     accept_wait = 1'b0;
     accept_reject = 1'b0;
+    accept_at_admission = 1'b0;
     if (accept_valid_i && trigger_mode) begin
       if (accept_found_i.hit_open || accept_found_i.hit_tomb ||
           (newest_accepted_i[cls].valid && !id_newer(
               id, newest_accepted_i[cls].id
           ))) begin
         accept_reject = 1'b1;
-      end else if (admissible_i) begin
-        accept_open = 1'b1;
-      end else if (!cfg_i.cls[cls].lossless) begin
-        accept_drop_event = 1'b1;
       end else begin
-        accept_wait = 1'b1;
+        accept_at_admission = 1'b1;
+        if (admissible_i) begin
+          accept_open = 1'b1;
+        end else if (!cfg_i.cls[cls].lossless) begin
+          accept_drop_event = 1'b1;
+        end else begin
+          accept_wait = 1'b1;
+        end
       end
     end
   end
@@ -271,16 +294,22 @@ module evb_id_decide
   assign header_expected_o = class_port_enabled[header_cls];
   assign out_of_order_open_o = out_of_order_open;
   assign out_of_order_full_o = out_of_order_full;
+  assign header_at_admission_o = header_at_admission;
+  assign header_granted_o = header_granted;
   assign accept_open_o = accept_open;
   assign accept_drop_event_o = accept_drop_event;
   assign accept_wait_o = accept_wait;
   assign accept_reject_o = accept_reject;
+  assign accept_at_admission_o = accept_at_admission;
 
   `EVB_ASSERT(OneOpeningLane, !(header_open && accept_open))
   `EVB_ASSERT(DataModeAcceptsNeverWait, !trigger_mode |-> !accept_wait)
   `EVB_ASSERT(JoinHitsOpen, header_join |-> header_found_i.hit_open)
   `EVB_ASSERT(JoinTakesEventClass, header_join |-> header_cls == header_found_i.entry.cls)
   `EVB_ASSERT(OutOfOrderInDataMode, out_of_order_open |-> !trigger_mode && header_open)
+  `EVB_ASSERT(HeaderAdmissionFlat, header_at_admission == admission_reached)
+  `EVB_ASSERT(HeaderOpensAtAdmission, header_open || header_drop_event |-> header_at_admission)
+  `EVB_ASSERT(AcceptOpensAtAdmission, accept_open || accept_drop_event |-> accept_at_admission)
   `EVB_ASSERT(OutOfWindowInDataMode, header_out_of_window |-> !trigger_mode && !header_orphan)
   `EVB_COVER(OutOfOrderOpen, out_of_order_open)
   `EVB_COVER(OutOfOrderFull, out_of_order_full)

@@ -40,6 +40,7 @@ module evb_id_lane
     input  cam_count_t                          cam_used_i,
     input  logic            [   NumClasses-1:0] cam_class_used_i,
     output tag_write_t                          table_write_o,
+    output way_write_t                          way_write_o,
 
     // Handle state
     output logic         handle_open_valid_o,
@@ -152,6 +153,10 @@ module evb_id_lane
   logic trigger_mode;
   class_t open_cls;
   set_t open_set;
+  logic [NumSets-1:0] header_set_select_q;
+  logic [NumSets-1:0] accept_set_select_q;
+  logic [NumSets-1:0] open_set_select;
+  way_row_status_t open_status;
   tag_row_t open_row;
   logic way_available;
   way_t way_chosen;
@@ -163,6 +168,7 @@ module evb_id_lane
   logic event_drop;
   tag_write_t table_write;
   tag_row_t write_row;
+  way_write_t way_write;
 
   // Decisions
   hdr_rsp_t response;
@@ -184,6 +190,9 @@ module evb_id_lane
   logic accept_drop_event;
   logic accept_wait;
   logic accept_reject;
+  logic header_at_admission;
+  logic header_granted;
+  logic accept_at_admission;
   wake_count_t [WakeDelay-1:0] release_count_q;
   wake_count_t wake_count;
   wake_count_t wait_wake_count;
@@ -315,12 +324,37 @@ module evb_id_lane
   assign open_set = trigger_mode ? id_set(accept_decide.event_id) : id_set(header_4_q.hdr.event_id);
   assign open_row = trigger_mode ? accept_row : header_row;
 
+  // Decode the set of both lanes in the compare stage
+  // Both lanes shift every cycle, so the decode registered from the compare stage belongs to
+  // the decided ID. The way status row is then picked straight from flops, and the decode of
+  // the decided ID stays off the path through the way choice into the way state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_set_select_q <= NumSets'(1);
+      accept_set_select_q <= NumSets'(1);
+    end else begin
+      header_set_select_q <= NumSets'(1) << id_set(header_3_q.hdr.event_id);
+      accept_set_select_q <= NumSets'(1) << id_set(accept_compare_id);
+    end
+  end
+
+  assign open_set_select = trigger_mode ? accept_set_select_q : header_set_select_q;
+
+  // Pick the way status row of the open set
+  always_comb begin
+    open_status = '0;
+    for (int unsigned s = 0; s < NumSets; s++) begin
+      open_status = open_status |
+          (way_status_i[s] & {$bits(way_row_status_t) {open_set_select[s]}});
+    end
+  end
+
   evb_open_space u_open_space (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_i               (cfg_i),
       .open_cls_i          (open_cls),
-      .open_status_i       (way_status_i[open_set]),
+      .open_status_i       (open_status),
       .admit_ok_i          (admit_ok_i),
       .cam_i               (cam_i),
       .cam_used_i          (cam_used_i),
@@ -409,10 +443,13 @@ module evb_id_lane
       .header_expected_o     (header_expected),
       .out_of_order_open_o   (out_of_order_open),
       .out_of_order_full_o   (out_of_order_full),
+      .header_at_admission_o (header_at_admission),
+      .header_granted_o      (header_granted),
       .accept_open_o         (accept_open),
       .accept_drop_event_o   (accept_drop_event),
       .accept_wait_o         (accept_wait),
-      .accept_reject_o       (accept_reject)
+      .accept_reject_o       (accept_reject),
+      .accept_at_admission_o (accept_at_admission)
   );
 
   assign accept_processed = accept_valid && !accept_wait;
@@ -451,6 +488,19 @@ module evb_id_lane
   end
 
   assign table_write_o = table_write;
+
+  // Way write with the admission kept apart
+  // The admission result is the last input of the decide. The way state applies it as the
+  // final select between the open and the tombstone, so it does not pass through the write
+  // enable of every way.
+  assign way_write = '{
+          valid: trigger_mode ? accept_at_admission : header_at_admission,
+          set_select: open_set_select,
+          admitted: trigger_mode ? admissible : header_granted,
+          lossless: cfg_i.cls[open_cls].lossless
+      };
+
+  assign way_write_o = way_write;
 
   // Handle state and pool updates
   assign pool_pop_o = event_open;
@@ -640,6 +690,22 @@ module evb_id_lane
   `EVB_ASSERT(HeaderAnswered, hdr_valid_i && hdr_ready_o |-> ##5 rsp_valid_o)
   `EVB_ASSERT(OpenHasHandle, event_open |-> pool_head_valid_i)
   `EVB_ASSERT(DropWithoutOpen, !(event_open && event_drop))
+  // Check the way write against the table write
+  logic way_written;
+
+  assign way_written = way_write.valid && !table_write.location.in_cam &&
+      (way_write.admitted || !way_write.lossless);
+
+  `EVB_ASSERT(WayWriteMatches, way_written == (table_write.valid && !table_write.location.in_cam))
+  `EVB_ASSERT(
+      CamWriteMatches,
+      table_write.valid && table_write.location.in_cam |-> way_write.valid && way_write.admitted)
+  `EVB_ASSERT(
+      WayWriteTomb,
+      table_write.valid && !table_write.location.in_cam |-> table_write.tomb == !way_write.admitted)
+  `EVB_ASSERT(
+      OpenSetInTime,
+      (trigger_mode ? accept_valid : header_valid) |-> open_set_select == NumSets'(1) << open_set)
   `EVB_ASSERT(OneHeaderRecord, !(header_orphan && header_out_of_window))
   `EVB_ASSERT(
       WindowInRange,

@@ -69,6 +69,14 @@ package evb_table_pkg;
     tag_entry_t entry;
   } tag_write_t;
 
+  // Way write of the opening lane, with the admission kept apart
+  typedef struct packed {
+    logic               valid;
+    logic [NumSets-1:0] set_select;
+    logic               admitted;
+    logic               lossless;
+  } way_write_t;
+
   // Lookup result of one operation
   typedef struct packed {
     logic          hit_open;

@@ -15,6 +15,7 @@ module evb_way_state
 
     // Open or drop from the ID lane
     input tag_write_t write_i,
+    input way_write_t way_write_i,
 
     // Retire from the close
     input logic    [NumCommitSlots-1:0] retire_valid_i,
@@ -33,6 +34,16 @@ module evb_way_state
   logic [NumCamEntries-1:0] cam_valid_q;
   logic tomb_expired;
   tag_entry_t [NumCamEntries-1:0] cam_entry_q;
+  way_status_t way_opened;
+  way_status_t way_dropped;
+
+  // Way values of an open and a drop
+  assign way_opened = '{state: WayOpen, reason: CloseCompleted, quarter: '0};
+  assign way_dropped = '{
+          state: expire_quarters_i[id_quarter(write_i.entry.event_id)] ? WayFree : WayTomb,
+          reason: CloseDropped,
+          quarter: id_quarter(write_i.entry.event_id)
+      };
 
   // Next state of every way and entry
   always_comb begin
@@ -68,21 +79,22 @@ module evb_way_state
       end
     end
 
-    if (write_i.valid) begin
-      if (write_i.location.in_cam) begin
-        cam_d[write_i.location.cam] = '{valid: 1'b1, entry: write_i.entry};
-      end else if (write_i.tomb) begin
-        way_status_d[write_i.location.set][write_i.location.way] = '{
-            state: expire_quarters_i[id_quarter(write_i.entry.event_id)] ? WayFree : WayTomb,
-            reason: CloseDropped,
-            quarter: id_quarter(write_i.entry.event_id)
-        };
-      end else begin
-        way_status_d[write_i.location.set][write_i.location.way] = '{
-            state: WayOpen,
-            reason: CloseCompleted,
-            quarter: '0
-        };
+    if (write_i.valid && write_i.location.in_cam) begin
+      cam_d[write_i.location.cam] = '{valid: 1'b1, entry: write_i.entry};
+    end
+
+    // Open the chosen way, or leave a tombstone for a lossy drop
+    // A refused lossless event keeps the way as it was.
+    for (int unsigned s = 0; s < NumSets; s++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        if (way_write_i.valid && !write_i.location.in_cam && way_write_i.set_select[s] &&
+            write_i.location.way == way_t'(w)) begin
+          if (way_write_i.admitted) begin
+            way_status_d[s][w] = way_opened;
+          end else if (!way_write_i.lossless) begin
+            way_status_d[s][w] = way_dropped;
+          end
+        end
       end
     end
   end
@@ -105,8 +117,11 @@ module evb_way_state
       end
     end
 
+    // Load the payload of a free entry before the admission is known
+    // The entry is only read while its valid bit is set, which still waits for the admission.
     always_ff @(posedge clk_i) begin
-      if (write_i.valid && write_i.location.in_cam && write_i.location.cam == cam_index_t'(e)) begin
+      if (way_write_i.valid && write_i.location.in_cam && write_i.location.cam == cam_index_t'(e) &&
+          !cam_valid_q[e]) begin
         cam_entry_q[e] <= write_i.entry;
       end
     end
@@ -136,6 +151,9 @@ module evb_way_state
   `EVB_ASSERT(
       OpenCamFree,
       write_i.valid && write_i.location.in_cam |-> !write_i.tomb && !cam_q[write_i.location.cam].valid)
+
+  `EVB_ASSERT(WayWriteSet,
+              way_write_i.valid |-> way_write_i.set_select == NumSets'(1) << write_i.location.set)
 
   `EVB_COVER(TombstoneExpires, tomb_expired)
 
