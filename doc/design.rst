@@ -163,7 +163,8 @@ header (cycle 0) or the issue of an accept.
      - Patch the row with the last three row writes, compare the four ways and
        the overflow entries, and compare the ID and set with the table write of
        the cycle. Compare the header ID with the newest ID, the jump candidate
-       and the header being decided.
+       and the header being decided. Decode the set for the way state select
+       of the decide.
    * - 4
      - 3
      - Decide against the handle state, the watermarks, the window flags, the
@@ -187,6 +188,22 @@ at the start of the decide missed the clock in the paths to the watermarks,
 the way state and the handle pool. For the same reason the table
 write register keeps its fields between writes, so it is never identical to
 the open record.
+
+The set of the ID is decoded in the same stage (header cycle 3, accept cycle
+2) and registered as one bit per set for each lane. The decide selects the way
+state row of the opening lane with these bits, so the path from the decided
+set through the way choice into the way state starts at a flop and not at a
+decode of the ID.
+
+The admission result is the last input of the decide, so it is kept out of the
+write enables of the way state. The lane passes the way state a separate way
+write: whether the event reached the admission check, the set bits, the
+admission result and the lossless flag of the class. The way state applies the
+admission last, as the choice between an open way and a tombstone, and a
+refused lossless event leaves the way as it was. A free overflow entry takes
+the fields of the event when the event reaches the admission check, and only
+its valid bit waits for the admission. The fields of an entry are read only
+while it is valid.
 
 Way state (free, open, tombstone), the overflow entries, the watermarks
 and the out-of-order places change at the end of the decide cycle, so the next
@@ -215,9 +232,9 @@ The lane is split into these modules:
    * - Module
      - Contents
    * - ``evb_id_lane``
-     - Header stages, table and row writes with their history, handle and
-       pool updates, watermark requests, release count delay, registered
-       results.
+     - Header stages, set select of the open, table and row writes with their
+       history, handle and pool updates, watermark requests, release count
+       delay, registered results.
    * - ``evb_id_lookup`` (x2)
      - One tag RAM copy, the row patches, the compare of ways and overflow
        entries, and the correction by the table write.
