@@ -45,6 +45,9 @@ clock on ASAP7.
   event opens out of order into one of 8 places and leaves in its place.
 - Admission with per-class reservations and a dynamic threshold on the shared
   cells, so a fragment of an admitted event never waits for space.
+- A header ID window in data-driven mode: a header more than `ID_WINDOW`
+  ahead of the newest ID is dropped and recorded unless a header from another
+  port confirms the jump, and a run starts once two ports agree.
 - Timeouts from 1 us to 100 ms per class, with discard or partial forwarding.
 - BUSY with six causes, hysteresis, headroom and a minimum time.
 - APB4 registers with shadowed configuration, statistics, a 64-entry error
@@ -70,10 +73,16 @@ This is release 1.0 of Brandenburg-EVB. It contains:
 - The constraints and layout settings of the reduced build in `syn/`, and the
   tool hooks in `tools/`.
 
-It has every feature of the requirements, and no known case in which the
-block loses, duplicates or corrupts data of a correctly received fragment.
+It has every feature of the requirements except the later work, and no
+known case in which the block loses, duplicates or corrupts data of a
+correctly received fragment.
 The targets it misses and the checks that did not complete are listed in the
 known issues.
+
+Since release 1.0, main adds the header ID window against event IDs
+corrupted on a link, with its register, statistic and error record, its tests,
+proofs and protocol models. It carries no release number of its own. The
+figures below are those of main.
 
 ## Use
 
@@ -135,26 +144,26 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Unit tests and top-level tests at the full build | all pass | 219 passed, 0 failed, and the 2 listed failed as listed | `make test` |
-| Top-level tests at the reduced build under Verilator, from a random start | all pass | 55 passed, 0 failed | `make coverage` |
+| Unit tests and top-level tests at the full build | all pass | 269 passed, 0 failed, and the 2 listed failed as listed | `make test` |
+| Top-level tests at the reduced build under Verilator, from a random start | all pass | 67 passed, 0 failed | `make coverage` |
 | Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 97.1% | `tb/throughput` |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
 | Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
 | The same, 16 empty fragments offered on all ports in one cycle | at most 24 cycles | 11 cycles | `tb/latency` |
-| Close after the deadline, shortest timeout, discard and forward | at most 300 cycles | 259 and 261 cycles | `tb/timeout_discard`, `tb/timeout_forward` |
-| Close after the deadline, 100,000-cycle timeout | at most 300 cycles | 33 cycles | `tb/timeout_long` |
+| Close after the deadline, shortest timeout, discard and forward | at most 300 cycles | 254 and 265 cycles | `tb/timeout_discard`, `tb/timeout_forward` |
+| Close after the deadline, 100,000-cycle timeout | at most 300 cycles | 250 cycles | `tb/timeout_long` |
 | Lossless fragments dropped, reservations 0, 8,192, 16,384, 24,576 and 32,768 cells | 0 | 0 | `tb/lossless_headroom` |
 | Header rate of the ID lane, short fragments, accepts at one per 16 cycles | 1 per cycle | 1.000 per cycle | `tb/header_rate` |
 | One output, 16 events of 16 fragments of 16 KiB, output always ready, first beat to last | 32 B per beat cycle less framing (31.930) | 31.927 B per beat cycle, 12 idle cycles after the first header | `tb/egress_rate` |
-| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 123.6 B per cycle (30.7 to 31.0 per output) | `tb/egress_rate` |
-| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.8% of lines (4,102 of 4,111), 99.3% of branches (1,059 of 1,066), 221 tests | `make coverage` |
-| Cover points | all hit | 32 of 32 in the RTL, 11 of 11 of the test plan, 16 of 16 in the checkers | `make coverage` |
-| Mutants | every one killed, proved equal or waived (at most two) | 25 killed, 3 proved equal by eqy at the full build of their units (rows 27, 28 and 30), 2 waived (rows 1 and 20), none surviving | `make mutants` |
-| Proofs run in CI | all pass | 12 of 12 | `make formal` |
-| Protocol models | no error within five minutes each | no error: message model 8,688,843 states in 228 s, ID lane 2,741,900 states in 154 s, out-of-order opens 5,335,519 states in 163 s, two verifier threads each; the message model's liveness, run by hand outside the limit, holds in 513 s | `make model` |
-| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -3 ps, from a scheduler queue's occupancy to a class deficit of its output pick; 915,272 cells (174,330 registers), area 1,102,325 | `make synth` |
-| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -295 ps, from the destination policy's registered open to the queue links of the scheduler | `make synth` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +59 ps; 476,201 cells (113,984 registers), area 97,061 | `make pnr-synth` |
+| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 125.8 B per cycle (31.3 to 31.7 per output) | `tb/egress_rate` |
+| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.8% of lines (4,243 of 4,253), 99.5% of branches (1,092 of 1,098), 271 tests | `make coverage` |
+| Cover points | all hit | 47 of 47 in the RTL, 16 of 16 of the test plan, 42 of 42 in the checkers | `make coverage` |
+| Mutants | every one killed, proved equal or waived (at most two) | 31 killed, 3 proved equal by eqy at the full build of their units (rows 27, 28 and 30), 2 waived (rows 1 and 20), none surviving; row 37 left the table because its line was rewritten, and row 41 replaced it | `make mutants` |
+| Proofs run in CI | all pass | 14 of 14 | `make formal` |
+| Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 183 s and 6,522,187 in 188 s), the ID lane 2,745,624 states in 144 s, out-of-order opens 5,335,519 states in 163 s. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
+| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -37 ps, from a class deficit of the scheduler's deficit round robin back to itself; the worst path of the ID lane has positive slack; 919,361 cells (174,801 registers), area 1,102,679 | `make synth` |
+| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -283 ps, from an ingress port's link queue to a link-store queue; no endpoint of the ID lane is among the 20 worst, which reach -214 ps | `make synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +22 ps; 477,474 cells (114,229 registers), area 97,258 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
 | Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +132.4 ps and +639.5 ps | `make pnr` (`pnr-check`) |
 | Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +42.1 ps and +17.2 ps | `make pnr` (`pnr-check`) |
@@ -175,15 +184,15 @@ tests are named, so they run in every `make test` but do not fail it.
 
 | Item | Reason |
 |---|---|
-| `tb/throughput` | Input `tready` duty 97.1% against 98%. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
+| `tb/throughput` | Input `tready` duty 96.4% against 98%. Release 1.0 measured 97.1% with the same seed. The run now starts only once two ports agree, which shifts the random drift of the ports, and seed 29 gives 95.5% with the ID lane of either revision. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
 | `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, the outputs are idle inside events while two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Two attempts at the one-output start-up and one at the four-output case did not reach the figure. |
-| Full-build timing | `make synth` misses 600 MHz by 3 ps by the layout estimate, on the path from a scheduler queue's occupancy to the class deficit of its output pick. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -295 ps, from the destination policy's registered open into the scheduler's queue links. The worst paths of the earlier revisions were fixed in turn: the scheduler's out-of-order set now keeps each queue's oldest entry in a register (-217 ps before), the destination policy sums the ID digits from its own registered open (-636 ps per endpoint before), and the fragment store's walker gives the link store its read banks as a mask (-49 ps before). The reduced build meets the clock after routing. |
+| Full-build timing | `make synth` misses 600 MHz by 37 ps by the layout estimate, on the path from a class deficit of the scheduler's deficit round robin back to itself (release 1.0: 3 ps, on a path into the same deficit). Synthesis runs that differed only in the ID lane moved this figure by about 30 ps either way, with the scheduler unchanged. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -283 ps, from an ingress port's link queue into a link-store queue. The header ID window first put the ID lane's compare stage at -30 ps by the layout estimate and its decide stage at -283 ps per endpoint, into the way state. The compare now subtracts by halves with a carry select, and the decide stage takes the open set decoded a stage earlier and gives the way state a write request of its own. The compare stage is positive by the layout estimate. A synthesis outside the make targets, with a report of the way-state endpoints, put the decide stage at -52 ps per endpoint, against -7 ps for release 1.0, after two attempts. The reduced build meets the clock after routing. |
 | Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
-| Corrupted header IDs | A header whose event ID was corrupted on its link and still passes the CRC-8 header check (about one corruption in 256) can lie up to 2^31 ahead. It moves the newest ID, so the watermarks and remembered events more than 2^30 behind it are cleared, and a late fragment of a sent event can then open it again in data-driven mode. In data-driven mode it also opens an event far ahead, and the later headers of its class are late until the IDs catch up. The block does not tell such an ID from a real jump. |
+| Header ID window | The window does not catch a header ID corrupted within `ID_WINDOW`, which opens an event that times out and moves the newest ID. At a run start, a first header that no other port agrees with within `ORPHAN_WAIT` (always so for a class with one expected port) sets the newest ID unchecked, so a stale or corrupted first header of such a run makes the real IDs late. A link whose event counter is off by a constant confirms its own jump when its class expects that port alone. A jump of the IDs by more than 2^30 is never followed and needs a run start. The interface specification states these cases. |
 | Out-of-order places and retry | A lossless port answered retry for lack of an out-of-order place competes for freed places with other opens in the lookup, with no fairness order, once its class already holds its reserved place. Such a port can also wait for the timeout of another class, as the interface specification states. |
 | Protocol model | The out-of-order model checks two classes in two separate runs, and leaves out tombstones, the table, late fragments and liveness, as the protocol models document states. |
 | Reduced-build tests | At the reduced build `tb/header_rate` offers and checks 0.25 headers per cycle (four ports), and the input duty and output rate figures are printed for information only. One header per cycle and the figure targets are checked at the full build. |
-| Reference model and late accepts | The model flags a lossless orphan whose accept was taken first. The specification allows that outcome when the accept waits for admission past `ORPHAN_WAIT`, which happens only with too little headroom for the accept latency, and no test sets that up. |
 | Interrupt causes at the top level | `CFG_REJECT` cannot meet its clear, and no stimulus at the ports makes the block free a cell twice, so these two causes are tested against their clear in the register unit test only. |
+| Later work | The later work of the requirements is not built: monitoring copies of prescaled events, run-control partitions with their own BUSY, per-link clock domains with asynchronous ingress FIFOs, and the spy path. |
