@@ -109,10 +109,10 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision a0b287f it passed in
-1,554 s on an 8-core machine that was running a layout at the same time, with
-452 passed and 0 failed. The lane of `lint`, `test` and `mutants` took
-1,549 s, the coverage lane 1,524 s and the lane of `elab` and `formal` 204 s.
+all targets together. From a fresh clone of revision dab0e11 it passed in
+1,128 s on an 8-core machine that was running a layout at the same time, with
+554 passed and 0 failed. The lane of `lint`, `test` and `mutants` took
+1,125 s, the coverage lane 1,122 s and the lane of `elab` and `formal` 378 s.
 
 ### Simulators and builds
 
@@ -136,8 +136,8 @@ each job, and the chain from the block properties to the unit proofs.
 ## Measured results
 
 Each figure below was printed by the make target named beside it. Every
-figure was measured on the RTL of revision a0b287f, which is the RTL of this
-release (later commits change documents only). Figures
+figure was measured on the RTL of revision 167e3c1, the last change to the
+RTL (later commits change the mutant table, lists and documents only). Figures
 from the top-level testbench come from `make test`, whose tests print
 `FIGURE` lines. The synthesis and layout figures are estimates of the tools
 named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
@@ -165,15 +165,14 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -283 ps, from an ingress port's link queue to a link-store queue; no endpoint of the ID lane is among the 20 worst, which reach -214 ps | `make synth` |
 | Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +22 ps; 477,474 cells (114,229 registers), area 97,258 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
-| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +132.4 ps and +639.5 ps | `make pnr` (`pnr-check`) |
-| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +42.1 ps and +17.2 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +109.0 ps and +658.6 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +36.3 ps and +14.4 ps | `make pnr` (`pnr-check`) |
 | Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal | `make equiv-rtl` |
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
 | Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 218 cycles after reset) | `make gatesim` |
 
-`make pnr` took 39 minutes on 4 cores while CI ran on the same machine, of
-which the layout flow took 26 minutes (placement 8, clock tree 6, global
-routing 3, detailed routing 3, the GDS merge 2).
+`make pnr` took 47 minutes on 3 cores at a low priority while CI and a
+full-size synthesis ran on the same machine.
 
 ## Known issues
 
