@@ -323,6 +323,14 @@ Event header beat:
      - 15:8
      - Format version, ``0x01``.
    * - 0
+     - 5
+     - ``monitored``: a copy, or an event chosen for monitoring whose own
+       destination is ``MON_DEST`` (see `Monitoring copies`_).
+   * - 0
+     - 4
+     - ``copy``: a monitoring copy, sent to ``MON_DEST`` in addition to the
+       event itself.
+   * - 0
      - 3:2
      - Destination.
    * - 0
@@ -770,6 +778,106 @@ an event whose fragments are empty and offered on all 16 ports in the same
 cycle. Their trailers are taken as their headers are answered (see `Word
 acceptance`_), and the last of them starts the count.
 
+Monitoring copies
+-----------------
+
+The block can send a copy of every Nth event of a class to a monitoring
+destination, ``MON_DEST``, while the event itself goes to its own destination
+as usual. The event as sent to its own destination is called the primary,
+and the second send is the copy. A copy uses the cells of its primary, so it
+takes no buffer space of its own, but the cells of a copied event stay
+allocated until both the primary and the copy have read them.
+
+Choice
+~~~~~~
+
+Each class has a prescale, ``MON_PRESCALE``. With 0 the class is not
+monitored. With N it counts the events of the class that are sent (complete
+or partial), and every Nth of them is chosen. Discarded events are not
+counted. The count is made when the event closes, in the order of the closes.
+Two events that close in the same cycle are counted in an order that is
+free, so a test can rely on the number of chosen events of a class and, with
+N = 1, on every sent event being chosen, but not on which events a prescale
+above 1 picks when closes lie close together. Reset and a run start clear
+the counts. A count that is at or above a newly loaded prescale chooses the
+next sent event of the class.
+
+A chosen event whose own destination is ``MON_DEST`` is not copied. It is
+sent once, with the ``monitored`` bit set in its event header, and is counted
+neither as a copy nor as a skip. Any other chosen event is copied, provided
+that:
+
+#. the monitor queue, a FIFO of 16 events waiting for their copy at
+   ``MON_DEST``, has a free place (a place is free again once its copy
+   starts to be sent), and
+#. the copy's charge fits: the class's maximum event size (see `Admission`_)
+   added to ``MON_CHARGED`` must not exceed ``MON_CELLS``, and must not exceed
+   the free shared cells, the cells of the shared pool that no class uses.
+
+Otherwise the copy is skipped and counted in ``MON_SKIPS_QUEUE`` when the
+queue is full, or in ``MON_SKIPS_CHARGE`` when the queue has a place and the
+charge does not fit. Two events chosen in the same cycle are judged one after
+the other, so the first can take the last place or the last cells. A class
+that reserves the whole buffer leaves no shared cells, and then every copy is
+skipped for its charge. Whether a charge fits the free shared cells depends on
+the traffic of every class, so a test must accept a skip for the charge
+whenever ``MON_CHARGED`` plus the event size stays within ``MON_CELLS`` and
+the shared pool is in use. A copy that is made is counted in ``MON_COPIES``.
+
+The charge is taken from the shared pool in the cycle of the choice, so it
+lowers the cells that classes can take from the pool, and it never reduces
+any class's reservation. ``MON_CELLS`` is a cap and not a reservation: it is
+not counted in the sum of ``RESERVED_CELLS``, and with no copy in flight the
+block admits events exactly as it does with monitoring off.
+
+Sending
+~~~~~~~
+
+A copy is the event exactly as its primary is sent, with the ``copy`` and
+``monitored`` bits set in its event header and its own event CRC-32 and
+trailer. The destination field of its header is that of the primary. The
+fragment headers, payload beats and trailer status are those of the primary,
+except that a memory error met by one of the two reads shows only in the
+event that met it.
+
+Copies leave ``MON_DEST`` in the order they were chosen and take no part in
+ID order. At ``MON_DEST`` the monitor queue shares the output with the four
+classes by deficit round robin, with ``MON_QUANTUM`` bytes per round, and the
+bytes of every copy are charged to it. A copy may leave before its primary,
+for example when the primary waits in ID order or its destination is
+stalled. ID order applies to primaries, which have the ``copy`` bit clear.
+
+A copy and its primary can be read at the same time. If the copy is still
+waiting or being sent when the primary starts, the primary's output reads
+its cells without freeing them, and they are freed after both are done. If
+the copy has finished before the primary starts, the primary frees its cells
+as it reads them and the charge returns when the copy finishes. Either way
+``MON_CHARGED`` returns to its value before the copy once the cells of the
+event are freed. A copy that finishes in the cycle in which its primary
+starts counts as finishing after it.
+
+A copy keeps its event in flight, so the block is not drained while a copy
+waits or is sent. A stalled ``MON_DEST`` therefore fills the monitor queue
+and holds up to ``MON_CELLS`` cells, after which every further copy is
+skipped. The traffic of other destinations goes on at full rate, and no
+lossless fragment is dropped.
+
+The latency bound of `Output order and destinations`_ also holds for the
+primary of a chosen event.
+
+Errors in copied events
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every read of a cell checks its ECC, so an error in a copied event is counted
+in ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE`` once for the primary's read,
+once for the copy's read, and, for a link word, once more when the cells are
+freed after both. An uncorrectable error sets ``data_error`` in the trailer
+of each event that read it. A link error ends the fragment early in each event
+that meets it. The cells behind a link error that the freeing could not reach
+stay allocated and stay in ``MON_CHARGED`` until the block next drains, where
+they are counted in ``LEAKED_CELLS`` and recovered, and ``MON_CHARGED``
+returns to zero.
+
 BUSY
 ----
 
@@ -886,7 +994,8 @@ Live registers
        allocator holds ready for the writer. An event output frees each
        cell once it has read it, so while a destination is stalled its
        output can hold the data of up to eight cells of its current event
-       that already count as free.
+       that already count as free. The cells of an event whose copy is
+       still waiting or being sent are freed only after both are done.
    * - 0x01C
      - ``FREE_HANDLES``
      - RO
@@ -907,6 +1016,11 @@ Live registers
      - ``ERR_HEAD0`` to ``ERR_HEAD3``
      - RO
      - The four words of the head record, zero when the queue is empty.
+   * - 0x040
+     - ``MON_CHARGED``
+     - RO
+     - Bits 15:0, cells charged to monitoring copies (see `Monitoring
+       copies`_). Never above ``MON_CELLS``.
 
 ``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` reset to zero.
 
@@ -973,6 +1087,19 @@ Shadowed registers
      - ``ID_WINDOW``
      - 65,536
      - Bits 30:0, event IDs, 1 to 2^29 (see `Header ID window`_).
+   * - 0x134
+     - ``MON_DEST``
+     - 0
+     - Bits 1:0, the monitoring destination.
+   * - 0x138
+     - ``MON_CELLS``
+     - 4,096 (cells / 8)
+     - Bits 15:0, cells, at most the number of cells. The cap on
+       ``MON_CHARGED``.
+   * - 0x13C
+     - ``MON_QUANTUM``
+     - 16,384
+     - Bits 15:0, bytes per round of the monitor queue at ``MON_DEST``.
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
 
@@ -1009,11 +1136,22 @@ Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
      - ``QUANTUM_BYTES``
      - 16,384
      - Bits 15:0.
+   * - +0x18
+     - ``MON_PRESCALE``
+     - 0
+     - Bits 15:0. 0 is off, N copies every Nth sent event of the class (see
+       `Monitoring copies`_).
 
 Where a reset value is given with a rule, the number is that of the full
 build, and another build follows the rule with its own sizes (see `Build
 sizes`_). The reset values make a working configuration, so the block builds
 events without any register write.
+
+The configuration is invalid (``STATUS.CFG_INVALID``), and no event is
+admitted, when some class has a non-zero ``MON_PRESCALE`` and ``MON_DEST`` is
+not an enabled destination (with ``DEST_ENABLE`` zero, only destination 0 is
+enabled), or when ``MON_CELLS`` is above the number of
+cells.
 
 Statistics
 ~~~~~~~~~~
@@ -1048,7 +1186,7 @@ Statistics are 32-bit read-only counters that wrap. Reset and
      - Events of class ``c`` opened.
    * - +0x04
      - ``EVENTS_SENT``
-     - Events sent, partial ones included.
+     - Events sent, partial ones included. Copies are not counted.
    * - +0x08
      - ``EVENTS_TIMED_OUT``
      - Events closed by their timeout.
@@ -1102,6 +1240,17 @@ Statistics are 32-bit read-only counters that wrap. Reset and
    * - 0x5A8
      - ``OUT_OF_WINDOW_FRAGS``
      - Headers dropped as out of window (see `Header ID window`_).
+   * - 0x5C0 + 0x10 x c
+     - ``MON_COPIES``
+     - Copies of events of class ``c`` made (see `Monitoring copies`_).
+   * - +0x04
+     - ``MON_SKIPS_QUEUE``
+     - Chosen events of class ``c`` not copied because the monitor queue was
+       full.
+   * - +0x08
+     - ``MON_SKIPS_CHARGE``
+     - Chosen events of class ``c`` not copied because their charge did not
+       fit.
    * - 0x600 + 4 x k
      - ``BUSY_TIME``
      - Cycles with BUSY cause ``k`` asserted, ``k`` from 0 to 5. These
@@ -1237,6 +1386,17 @@ Requests that meet
      - The one judged first becomes the candidate. The other is judged and
        sets the newest ID if their IDs differ by at most ``ID_WINDOW``, and
        otherwise replaces the candidate.
+   * - A copy finishing in the cycle in which its primary starts
+     - The copy counts as finishing after the primary started. The primary
+       keeps its cells, and they are freed after both are done.
+   * - A copy and its primary finishing in the same cycle
+     - The cells are freed after both, as for any other order.
+   * - Two events chosen for a copy in the same cycle
+     - Judged one after the other in a free order, each against the queue
+       places and charge room the other left.
+   * - Reset while copies wait or cells are kept for them
+     - Everything is cleared with the rest of the block. ``MON_CHARGED`` is
+       zero and every cell is free after the reset.
    * - Shadowed write and traffic in the same cycle
      - See `Registers`_. The transfer uses the old configuration.
    * - Statistics clear and increment in the same cycle
