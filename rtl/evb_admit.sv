@@ -38,6 +38,18 @@ module evb_admit
     input cell_free_t [NumFreeSlots-1:0] free_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Monitoring charges and their returns
+    output cell_count_t                      mon_room_o,
+    input  logic        [NumCommitSlots-1:0] mon_charge_valid_i,
+    input  cell_count_t [NumCommitSlots-1:0] mon_charge_cells_i,
+    input  logic                             mon_return_valid_i,
+    input  cell_count_t                      mon_return_cells_i,
+    output cell_count_t                      mon_charged_o,
+
+    // Class credits of fragments read with the keep bit
+    input logic          [NumDests-1:0] credit_valid_i,
+    input class_credit_t [NumDests-1:0] credit_i,
+
     // Status
     input  cell_count_t                  allocated_cells_i,
     output wake_count_t                  release_count_o,
@@ -514,6 +526,16 @@ module evb_admit
       end
     end
   end
+
+  // Monitoring charges are not built yet
+  assign mon_room_o    = '0;
+  assign mon_charged_o = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mon_unused;
+  assign mon_unused = ^{mon_charge_valid_i, mon_charge_cells_i, mon_return_valid_i,
+                        mon_return_cells_i, credit_valid_i, credit_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign admit_ok_o      = admit_ok_q;
   assign release_count_o = release_count_q;

@@ -261,7 +261,7 @@ module evb_buffer
   always_comb begin
     for (int unsigned s = 0; s < NumReadSlots; s++) begin
       free_valid_o[s] = wait_q[s].valid;
-      free_o[s]       = '{addr: wait_q[s].addr, cls: wait_q[s].cls};
+      free_o[s]       = '{addr: wait_q[s].addr, held: 1'b0, cls: wait_q[s].cls};
     end
   end
 

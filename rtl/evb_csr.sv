@@ -46,6 +46,7 @@ module evb_csr
     // Status
     input cell_count_t                     free_cells_i,
     input cam_count_t                      cam_used_i,
+    input cell_count_t                     mon_charged_i,
     input logic                            busy_i,
     input busy_mask_t                      busy_cause_i,
     input stat_t       [NumBusyCauses-1:0] busy_time_i,
@@ -57,6 +58,7 @@ module evb_csr
     input ecc_stat_t                    link_ecc_i,
     input logic          [         2:0] double_free_i,
     input egress_stat_t  [NumDests-1:0] egress_stat_i,
+    input mon_stat_t                    mon_stat_i,
 
     // Error records
     input  logic       [NumErrorSlots-1:0] err_valid_i,
@@ -413,6 +415,12 @@ module evb_csr
   assign error_queue_full_o = err_full;
 
   // Check the APB port
+  // Monitoring registers are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mon_unused;
+  assign mon_unused = ^{mon_charged_i, mon_stat_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   `EVB_ASSERT(AccessFollowsSetup, access && ready_q |-> $past(psel_i))
   `EVB_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
   `EVB_ASSERT(NoWaitStates, access |-> pready_o)

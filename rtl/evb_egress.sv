@@ -38,6 +38,10 @@ module evb_egress
     output logic       m_tvalid_o,
     input  logic       m_tready_i,
 
+    // Class credit of a fragment read with the keep bit
+    output logic          credit_valid_o,
+    output class_credit_t credit_o,
+
     // Completion and status
     output logic         done_valid_o,
     output egress_done_t done_o,
@@ -466,6 +470,7 @@ module evb_egress
         finish_q <= '{
             handle: handle_q,
             cls: cls_q,
+            copy: 1'b0,
             bytes: event_bytes_t'((32'(beats_q) + 1) * BeatBytes)
         };
         finish_error_q <= data_error_q;
@@ -491,7 +496,11 @@ module evb_egress
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
   assign idle_o = (state_q == StHeader) && queued_empty && walk_idle && !out_valid_q;
-  assign stat_o = '{sent: done_valid_q, cls: done_q.cls, data_error: done_error_q};
+  assign stat_o = '{sent: done_valid_q, copy: done_q.copy, cls: done_q.cls, data_error: done_error_q};
+
+  // Keep reads are not built yet
+  assign credit_valid_o = 1'b0;
+  assign credit_o = '0;
 
   // Check the handshakes and the framing
   `EVB_ASSERT(EventHeld, event_valid_i && !event_ready_o |=> event_valid_i && $stable(event_i))

@@ -262,7 +262,7 @@ module evb_egress_walk
       ChainCountW'(cell_total_q);
 
   assign request_in = '{
-          read: '{addr: issue_addr, chain_end: issue_chain_end, cls: frag_cls_q},
+          read: '{addr: issue_addr, chain_end: issue_chain_end, keep: 1'b0, cls: frag_cls_q},
           chain: issue_chain
       };
 

@@ -37,8 +37,11 @@ module evb_frag_store
     input  logic                            walk_valid_i,
     input  walk_job_t                       walk_i,
     output logic                            walk_ready_o,
+    input  logic                            release_walk_valid_i,
+    input  walk_job_t                       release_walk_i,
+    output logic                            release_walk_ready_o,
     output logic                            walk_done_valid_o,
-    output handle_t                         walk_done_handle_o,
+    output walk_done_t                      walk_done_o,
     output logic       [NumWalkerFrees-1:0] free_valid_o,
     output cell_free_t [NumWalkerFrees-1:0] free_o,
 
@@ -64,6 +67,7 @@ module evb_frag_store
   // Walker
   logic                            job_valid;
   walk_job_t                       job;
+  handle_t                         walk_done_handle;
   logic                            job_ready;
   logic                            job_empty;
   logic       [     JobCountW-1:0] job_count_unused;
@@ -177,12 +181,21 @@ module evb_frag_store
       .free_valid_o     (free_valid_o),
       .free_o           (free_o),
       .done_valid_o     (walk_done_valid_o),
-      .done_handle_o    (walk_done_handle_o),
+      .done_handle_o    (walk_done_handle),
       .ecc_stat_o       (ecc_stat_o),
       .idle_o           (walker_idle)
   );
 
   assign idle_o = job_empty && walker_idle && links_empty;
+
+  // Release walks are not built yet
+  assign release_walk_ready_o = 1'b0;
+  assign walk_done_o = '{handle: walk_done_handle, held: 1'b0, unreached: '0};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic release_unused;
+  assign release_unused = ^{release_walk_valid_i, release_walk_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the walk job handshake
   `EVB_ASSERT(WalkJobHeld, walk_valid_i && !walk_ready_o |=> walk_valid_i && $stable(walk_i))

@@ -450,7 +450,8 @@ module evb_handle_pool
       walk_q <= '{
           handle: walk_pick_q,
           ports: discard_q[walk_pick_q] ? done_i[walk_pick_q] : seen_i[walk_pick_q],
-          cls: cls_i[walk_pick_q]
+          cls: cls_i[walk_pick_q],
+          held: 1'b0
       };
     end else if (walk_ready_i) begin
       walk_valid_q <= 1'b0;

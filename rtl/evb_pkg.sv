@@ -86,6 +86,8 @@ package evb_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned ErrorRecordWords = 4;
+  localparam int unsigned MonQueueDepth = 16;
+  localparam int unsigned PrescaleW = 16;
 
   // Basic types
   typedef logic [PortW-1:0] port_t;
@@ -286,10 +288,11 @@ package evb_pkg;
     frag_flags_t                flags;
   } desc_t;
 
-  // Egress cell read
+  // Egress cell read; a kept cell is read without being freed
   typedef struct packed {
     cell_addr_t addr;
     logic       chain_end;
+    logic       keep;
     class_t     cls;
   } cell_read_t;
 
@@ -300,18 +303,33 @@ package evb_pkg;
     logic       link_error;
   } cell_return_t;
 
-  // Cell free
+  // Cell free; a held cell is covered by a holder's charge, not by its class
   typedef struct packed {
     cell_addr_t addr;
+    logic       held;
     class_t     cls;
   } cell_free_t;
 
-  // Walker job
+  // Class credit for a fragment read with the keep bit
+  typedef struct packed {
+    class_t      cls;
+    frag_cells_t cells;
+  } class_credit_t;
+
+  // Walker job; a held job is a release walk, which frees the cells of a held event
   typedef struct packed {
     handle_t    handle;
     port_mask_t ports;
     class_t     cls;
+    logic       held;
   } walk_job_t;
+
+  // Walker completion, with the cells a release walk could not reach
+  typedef struct packed {
+    handle_t     handle;
+    logic        held;
+    cell_count_t unreached;
+  } walk_done_t;
 
   // Event open, to the close commit and the scheduler
   typedef struct packed {
@@ -340,7 +358,8 @@ package evb_pkg;
     event_status_t status;
   } close_rec_t;
 
-  // Event dispatched to an egress
+  // Event dispatched to an egress. A copy goes to the monitoring destination
+  // and keeps the destination of its primary in the header.
   typedef struct packed {
     handle_t       handle;
     event_id_t     event_id;
@@ -350,11 +369,15 @@ package evb_pkg;
     port_mask_t    received;
     port_mask_t    expected;
     event_status_t status;
+    logic          copy;
+    logic          monitored;
+    logic          keep;
   } event_rec_t;
 
   typedef struct packed {
     handle_t      handle;
     class_t       cls;
+    logic         copy;
     event_bytes_t bytes;
   } egress_done_t;
 
@@ -408,9 +431,18 @@ package evb_pkg;
 
   typedef struct packed {
     logic   sent;
+    logic   copy;
     class_t cls;
     logic   data_error;
   } egress_stat_t;
+
+  // Monitoring choices at the close commit
+  typedef struct packed {
+    logic [NumCommitSlots-1:0]   copied;
+    logic [NumCommitSlots-1:0]   skip_queue;
+    logic [NumCommitSlots-1:0]   skip_charge;
+    class_t [NumCommitSlots-1:0] cls;
+  } mon_stat_t;
 
   // Configuration of one class
   typedef struct packed {
@@ -424,6 +456,7 @@ package evb_pkg;
     frag_cells_t  frag_max_cells;
     cell_count_t  reserved_cells;
     logic [15:0]  quantum;
+    logic [PrescaleW-1:0] mon_prescale;
     // Derived at load
     port_mask_t   expected_enabled;
     cell_count_t  max_event_cells;
@@ -445,6 +478,9 @@ package evb_pkg;
     handle_count_t               handles_xon;
     cam_count_t                  cam_xoff;
     id_window_t                  id_window;
+    dest_t                       mon_dest;
+    cell_count_t                 mon_cells;
+    logic [15:0]                 mon_quantum;
     class_cfg_t [NumClasses-1:0] cls;
     // Derived at load
     logic [2:0]                  num_dests;
@@ -464,6 +500,7 @@ package evb_pkg;
   localparam logic [ApbAddrW-1:0] RegErrCount = 12'h024;
   localparam logic [ApbAddrW-1:0] RegErrPop = 12'h028;
   localparam logic [ApbAddrW-1:0] RegErrHead = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegMonCharged = 12'h040;
   localparam logic [ApbAddrW-1:0] RegPortEnable = 12'h100;
   localparam logic [ApbAddrW-1:0] RegMode = 12'h104;
   localparam logic [ApbAddrW-1:0] RegDestEnable = 12'h108;
@@ -477,6 +514,9 @@ package evb_pkg;
   localparam logic [ApbAddrW-1:0] RegHandlesXon = 12'h128;
   localparam logic [ApbAddrW-1:0] RegCamXoff = 12'h12C;
   localparam logic [ApbAddrW-1:0] RegIdWindow = 12'h130;
+  localparam logic [ApbAddrW-1:0] RegMonDest = 12'h134;
+  localparam logic [ApbAddrW-1:0] RegMonCells = 12'h138;
+  localparam logic [ApbAddrW-1:0] RegMonQuantum = 12'h13C;
   localparam logic [ApbAddrW-1:0] RegClassBase = 12'h200;
   localparam int unsigned ClassStride = 'h20;
   localparam logic [ApbAddrW-1:0] ClassCtrl = 12'h000;
@@ -485,11 +525,14 @@ package evb_pkg;
   localparam logic [ApbAddrW-1:0] ClassFragMaxCells = 12'h00C;
   localparam logic [ApbAddrW-1:0] ClassReservedCells = 12'h010;
   localparam logic [ApbAddrW-1:0] ClassQuantum = 12'h014;
+  localparam logic [ApbAddrW-1:0] ClassMonPrescale = 12'h018;
   localparam logic [ApbAddrW-1:0] RegPortStatBase = 12'h400;
   localparam int unsigned PortStatStride = 'h10;
   localparam logic [ApbAddrW-1:0] RegClassStatBase = 12'h500;
   localparam int unsigned ClassStatStride = 'h20;
   localparam logic [ApbAddrW-1:0] RegGlobalStatBase = 12'h580;
+  localparam logic [ApbAddrW-1:0] RegMonStatBase = 12'h5C0;
+  localparam int unsigned MonStatStride = 'h10;
   localparam logic [ApbAddrW-1:0] RegBusyTimeBase = 12'h600;
 
   localparam logic [31:0] BlockId = 32'hEB0C_0001;
@@ -530,6 +573,8 @@ package evb_pkg;
   localparam int unsigned QuantumReset = 16384;
   localparam int unsigned IdWindowReset = 1 << 16;
   localparam int unsigned IdWindowMax = 1 << 29;
+  localparam int unsigned MonCellsReset = NumCells / 8;
+  localparam int unsigned MonQuantumReset = 16384;
 
   // Serial-number compare on event IDs: a is newer than b
   function automatic logic id_newer(event_id_t a, event_id_t b);

@@ -36,6 +36,21 @@ module evb_sched
     // Out-of-order places freed this cycle, per class
     output side_count_t [NumClasses-1:0] out_of_order_freed_o,
 
+    // Monitoring charges and their returns
+    input  cell_count_t                      mon_room_i,
+    output logic        [NumCommitSlots-1:0] mon_charge_valid_o,
+    output cell_count_t [NumCommitSlots-1:0] mon_charge_cells_o,
+    output logic                             mon_return_valid_o,
+    output cell_count_t                      mon_return_cells_o,
+    output mon_stat_t                        mon_stat_o,
+
+    // Release walks of held events
+    output logic       release_walk_valid_o,
+    output walk_job_t  release_walk_o,
+    input  logic       release_walk_ready_i,
+    input  logic       walk_done_valid_i,
+    input  walk_done_t walk_done_i,
+
     // Status
     output logic idle_o
 );
@@ -431,6 +446,20 @@ module evb_sched
   assign out_of_order_freed_o = freed_q;
   assign release_handle_o     = release_handle_q;
   assign idle_o               = idle_q;
+
+  // Monitoring is not built yet
+  assign mon_charge_valid_o   = '0;
+  assign mon_charge_cells_o   = '0;
+  assign mon_return_valid_o   = 1'b0;
+  assign mon_return_cells_o   = '0;
+  assign mon_stat_o           = '0;
+  assign release_walk_valid_o = 1'b0;
+  assign release_walk_o       = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mon_unused;
+  assign mon_unused = ^{mon_room_i, release_walk_ready_i, walk_done_valid_i, walk_done_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The destination hint is used up by the destination choice
   /* verilator lint_off UNUSEDSIGNAL */

@@ -177,7 +177,10 @@ module evb_sched_dispatch
           bcid: read_bcid_i,
           received: close_fields.received,
           expected: close_fields.expected,
-          status: close_fields.status
+          status: close_fields.status,
+          copy: 1'b0,
+          monitored: 1'b0,
+          keep: 1'b0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

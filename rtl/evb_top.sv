@@ -116,7 +116,10 @@ module evb_top
   walk_job_t walk;
   logic walk_ready;
   logic walk_done_valid;
-  handle_t walk_done_handle;
+  walk_done_t walk_done;
+  logic release_walk_valid;
+  walk_job_t release_walk;
+  logic release_walk_ready;
   logic [NumWalkerFrees-1:0] walker_free_valid;
   cell_free_t [NumWalkerFrees-1:0] walker_free;
   logic walker_idle;
@@ -149,6 +152,17 @@ module evb_top
   cam_count_t cam_used;
   table_stat_t table_stat;
   cell_count_t [NumClasses-1:0] reservable;
+
+  // Monitoring charges and keep credits
+  cell_count_t mon_room;
+  logic [NumCommitSlots-1:0] mon_charge_valid;
+  cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
+  logic mon_return_valid;
+  cell_count_t mon_return_cells;
+  cell_count_t mon_charged;
+  mon_stat_t mon_stat;
+  logic [NumDests-1:0] credit_valid;
+  class_credit_t [NumDests-1:0] credit;
 
   // Scheduler and egresses
   logic sched_release_valid;
@@ -357,8 +371,11 @@ module evb_top
       .walk_valid_i       (walk_valid),
       .walk_i             (walk),
       .walk_ready_o       (walk_ready),
+      .release_walk_valid_i(release_walk_valid),
+      .release_walk_i     (release_walk),
+      .release_walk_ready_o(release_walk_ready),
       .walk_done_valid_o  (walk_done_valid),
-      .walk_done_handle_o (walk_done_handle),
+      .walk_done_o        (walk_done),
       .free_valid_o       (walker_free_valid),
       .free_o             (walker_free),
       .idle_o             (walker_idle),
@@ -406,8 +423,8 @@ module evb_top
       .walk_valid_o          (walk_valid),
       .walk_o                (walk),
       .walk_ready_i          (walk_ready),
-      .walk_done_valid_i     (walk_done_valid),
-      .walk_done_handle_i    (walk_done_handle),
+      .walk_done_valid_i     (walk_done_valid && !walk_done.held),
+      .walk_done_handle_i    (walk_done.handle),
       .err_valid_o           (err_valid),
       .err_o                 (err),
       .free_handles_o        (free_handles),
@@ -447,6 +464,14 @@ module evb_top
       .close_i              (close),
       .free_valid_i         (free_valid),
       .free_i               (free),
+      .mon_room_o           (mon_room),
+      .mon_charge_valid_i   (mon_charge_valid),
+      .mon_charge_cells_i   (mon_charge_cells),
+      .mon_return_valid_i   (mon_return_valid),
+      .mon_return_cells_i   (mon_return_cells),
+      .mon_charged_o        (mon_charged),
+      .credit_valid_i       (credit_valid),
+      .credit_i             (credit),
       .allocated_cells_i    (allocated_cells),
       .release_count_o      (release_count),
       .reservable_o         (reservable)
@@ -486,6 +511,17 @@ module evb_top
       .release_valid_o (sched_release_valid),
       .release_handle_o(sched_release_handle),
       .out_of_order_freed_o(out_of_order_freed),
+      .mon_room_i      (mon_room),
+      .mon_charge_valid_o(mon_charge_valid),
+      .mon_charge_cells_o(mon_charge_cells),
+      .mon_return_valid_o(mon_return_valid),
+      .mon_return_cells_o(mon_return_cells),
+      .mon_stat_o      (mon_stat),
+      .release_walk_valid_o(release_walk_valid),
+      .release_walk_o  (release_walk),
+      .release_walk_ready_i(release_walk_ready),
+      .walk_done_valid_i(walk_done_valid && walk_done.held),
+      .walk_done_i     (walk_done),
       .idle_o          (sched_idle)
   );
 
@@ -515,6 +551,8 @@ module evb_top
         .m_tlast_o          (evt_tlast_o[d]),
         .m_tvalid_o         (evt_tvalid_o[d]),
         .m_tready_i         (evt_tready_i[d]),
+        .credit_valid_o     (credit_valid[d]),
+        .credit_o           (credit[d]),
         .done_valid_o       (done_valid[d]),
         .done_o             (done[d]),
         .idle_o             (egress_idle[d]),
@@ -556,6 +594,7 @@ module evb_top
       .leak_cells_i      (leak_cells),
       .free_cells_i      (free_cells),
       .cam_used_i        (cam_used),
+      .mon_charged_i     (mon_charged),
       .busy_i            (busy_o),
       .busy_cause_i      (busy_cause_o),
       .busy_time_i       (busy_time),
@@ -565,6 +604,7 @@ module evb_top
       .link_ecc_i        (link_ecc),
       .double_free_i     (double_free),
       .egress_stat_i     (egress_stat),
+      .mon_stat_i        (mon_stat),
       .err_valid_i       (err_valid),
       .err_i             (err),
       .error_queue_full_o(error_queue_full)

@@ -404,6 +404,7 @@ module evb_walker
         free_valid_q[s]    <= pick_valid[s];
         free_q[s].addr     <= current[pick[s]];
         free_q[s].cls      <= job_q.cls;
+        free_q[s].held     <= 1'b0;
         pipe_valid_q[0][s] <= rd_valid_o[s];
         pipe_chain_q[0][s] <= pick[s];
       end
