@@ -1253,6 +1253,7 @@ module tb_evb_top;
   `include "tb_evb_target_tests.svh"
   `include "tb_evb_wrap_tests.svh"
   `include "tb_evb_window_tests.svh"
+  `include "tb_evb_monitor_tests.svh"
 
   // Reset and settings common to every test
   task automatic start_test();
@@ -1383,6 +1384,7 @@ module tb_evb_top;
   `TB_TEST(id_wrap_quarter, test_id_wrap_quarter())
   `TB_TEST(id_wrap_two_classes, test_id_wrap_two_classes())
   `include "tb_evb_window_runs.svh"
+  `include "tb_evb_monitor_runs.svh"
 
 `undef TB_TEST
 

@@ -1,0 +1,1 @@
+// Monitoring copy test processes
