@@ -15,6 +15,7 @@ module evb_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic run_start_i,
 
     // Opens and closes
     input logic                            open_valid_i,
@@ -458,7 +459,7 @@ module evb_sched
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic mon_unused;
-  assign mon_unused = ^{mon_room_i, release_walk_ready_i, walk_done_valid_i, walk_done_i};
+  assign mon_unused = ^{run_start_i, mon_room_i, release_walk_ready_i, walk_done_valid_i, walk_done_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The destination hint is used up by the destination choice

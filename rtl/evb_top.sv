@@ -499,6 +499,7 @@ module evb_top
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
+      .run_start_i     (run_start),
       .open_valid_i    (open_valid),
       .open_i          (open),
       .closed_valid_i  (closed_valid),
