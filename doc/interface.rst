@@ -807,28 +807,44 @@ sent once, with the ``monitored`` bit set in its event header, and is counted
 neither as a copy nor as a skip. Any other chosen event is copied, provided
 that:
 
-#. the monitor queue, a FIFO of 16 events waiting for their copy at
-   ``MON_DEST``, has a free place (a place is free again once its copy
-   starts to be sent), and
-#. the copy's charge fits: the class's maximum event size (see `Admission`_)
-   added to ``MON_CHARGED`` must not exceed ``MON_CELLS``, and must not exceed
-   the free shared cells, the cells of the shared pool that no class uses.
+#. the monitor queue, a FIFO of events waiting for their copy at
+   ``MON_DEST``, has a free place. It has 16 places in the full build and
+   one place per 32 handles, at least one, in the other builds (see `Build
+   sizes`_). A place is free again once its copy starts to be sent.
+#. the copy's charge fits. The charge is the class's maximum event size (see
+   `Admission`_). Added to ``MON_CHARGED`` it must not exceed ``MON_CELLS``,
+   it must not exceed the free shared cells (the cells of the shared pool
+   that no class uses), and after it every enabled lossless class must still
+   be able to reserve at least ``XOFF_CELLS`` + ``HEADROOM_CELLS`` cells (see
+   `BUSY`_). So a copy never raises BUSY cause 0 and never takes the cells
+   that the headroom keeps for accepts in flight, and while cause 0 is
+   asserted every copy is skipped.
 
 Otherwise the copy is skipped and counted in ``MON_SKIPS_QUEUE`` when the
 queue is full, or in ``MON_SKIPS_CHARGE`` when the queue has a place and the
-charge does not fit. Two events chosen in the same cycle are judged one after
-the other, so the first can take the last place or the last cells. A class
-that reserves the whole buffer leaves no shared cells, and then every copy is
-skipped for its charge. Whether a charge fits the free shared cells depends on
-the traffic of every class, so a test must accept a skip for the charge
-whenever ``MON_CHARGED`` plus the event size stays within ``MON_CELLS`` and
-the shared pool is in use. A copy that is made is counted in ``MON_COPIES``.
+charge does not fit. A copy that is made is counted in ``MON_COPIES``. Two
+events chosen in the same cycle are judged one after the other in a free
+order, so either can take the last place or the last cells, and a place that
+frees in the cycle of a choice may or may not be seen by it. A class that
+reserves the whole buffer leaves no shared cells, and then every copy is
+skipped for its charge.
+
+The choice is settled before the event's primary can start, so a primary
+never frees cells that its copy still has to read.
+
+A charge returns once both the primary and the copy are done and the cells
+of the event are freed. The cells are freed in the background, and how long
+that takes depends on the other freeing work of the block, so whether a
+charge fits depends on timing. A test can rely on a skip for the charge only
+where no charge can return in the meantime (for example while ``MON_DEST`` is
+stalled), and on no skip for the charge only where ``MON_CELLS`` covers every
+copy that can be held at once and the shared pool is far from full.
 
 The charge is taken from the shared pool in the cycle of the choice, so it
 lowers the cells that classes can take from the pool, and it never reduces
 any class's reservation. ``MON_CELLS`` is a cap and not a reservation: it is
 not counted in the sum of ``RESERVED_CELLS``, and with no copy in flight the
-block admits events exactly as it does with monitoring off.
+block admits events as it does with monitoring off.
 
 Sending
 ~~~~~~~
@@ -845,22 +861,28 @@ ID order. At ``MON_DEST`` the monitor queue shares the output with the four
 classes by deficit round robin, with ``MON_QUANTUM`` bytes per round, and the
 bytes of every copy are charged to it. A copy may leave before its primary,
 for example when the primary waits in ID order or its destination is
-stalled. ID order applies to primaries, which have the ``copy`` bit clear.
+stalled. The rules for events in `Output order and destinations`_ and
+`Building events`_ (ID order, every lossless fragment sent exactly once, the
+events counted in ``EVENTS_SENT``) apply to primaries, the events with the
+``copy`` bit clear. A copy is checked against its primary instead.
 
 A copy and its primary can be read at the same time. If the copy is still
 waiting or being sent when the primary starts, the primary's output reads
 its cells without freeing them, and they are freed after both are done. If
 the copy has finished before the primary starts, the primary frees its cells
-as it reads them and the charge returns when the copy finishes. Either way
-``MON_CHARGED`` returns to its value before the copy once the cells of the
-event are freed. A copy that finishes in the cycle in which its primary
-starts counts as finishing after it.
+as it reads them and the charge returns when the copy finishes. A copy that
+finishes in the cycle in which its primary starts counts as finishing after
+it.
 
 A copy keeps its event in flight, so the block is not drained while a copy
-waits or is sent. A stalled ``MON_DEST`` therefore fills the monitor queue
-and holds up to ``MON_CELLS`` cells, after which every further copy is
-skipped. The traffic of other destinations goes on at full rate, and no
-lossless fragment is dropped.
+waits or is sent. A stalled ``MON_DEST`` therefore fills the monitor queue,
+holds the handles of the copies that wait or have started, and holds up to
+``MON_CELLS`` cells, after which every further copy is skipped. Other
+destinations go on, and no lossless fragment is dropped. The cells held for
+copies are missing from the shared pool, so a ``MON_CELLS`` that is large
+against the shared pool narrows the admission window of every class while
+``MON_DEST`` is stalled. Keep it to a small part of the shared pool if the
+other destinations must keep their full rate.
 
 The latency bound of `Output order and destinations`_ also holds for the
 primary of a chosen event.
@@ -869,14 +891,17 @@ Errors in copied events
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Every read of a cell checks its ECC, so an error in a copied event is counted
-in ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE`` once for the primary's read,
-once for the copy's read, and, for a link word, once more when the cells are
-freed after both. An uncorrectable error sets ``data_error`` in the trailer
-of each event that read it. A link error ends the fragment early in each event
-that meets it. The cells behind a link error that the freeing could not reach
-stay allocated and stay in ``MON_CHARGED`` until the block next drains, where
-they are counted in ``LEAKED_CELLS`` and recovered, and ``MON_CHARGED``
-returns to zero.
+in ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE`` once for the primary's read and
+once for the copy's read. An error in a link word is counted once more when
+the cells are freed after both, which happens only if the copy had not
+finished when the primary started. That depends on timing, so a test must
+accept either count for a link word of a copied event. An uncorrectable error
+sets ``data_error`` in the trailer of each event that read it. A link error
+ends the fragment early in each event that meets it. The cells behind a link
+error that the freeing could not reach stay allocated until the block next
+drains, where they are counted in ``LEAKED_CELLS`` and recovered. Their
+charge returns to ``MON_CHARGED`` as usual, so a leak does not stop later
+copies, but the leaked cells stay out of the shared pool until the drain.
 
 BUSY
 ----
@@ -1454,6 +1479,10 @@ Build sizes
      - 128 x 4 + 8
      - 16 x 4 + 8
      - 2 x 4 + 2
+   * - Monitor queue places
+     - 16
+     - 2
+     - 1
 
 Port masks keep 16 bits in every register and record. Bits of ports the build
 does not have read as zero, and so do the statistics of those ports, without

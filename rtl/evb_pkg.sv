@@ -86,7 +86,8 @@ package evb_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned ErrorRecordWords = 4;
-  localparam int unsigned MonQueueDepth = 16;
+  localparam int unsigned MonQueueDepth = (NumHandles >= 512) ? 16 :
+      ((NumHandles / 32 > 0) ? NumHandles / 32 : 1);
   localparam int unsigned PrescaleW = 16;
 
   // Basic types
