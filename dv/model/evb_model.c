@@ -303,6 +303,16 @@ int config_invalid(const model_config *config)
     if (config->id_window < 1 || config->id_window > ID_WINDOW_MAX) {
         return 1;
     }
+
+    /* Monitoring needs an enabled destination and a cap within the buffer */
+    if (config->mon_cells > (uint32_t)evb_model.num_cells) {
+        return 1;
+    }
+    for (cls = 0; cls < NUM_CLASSES; cls++) {
+        if (config->mon_prescale[cls] && !((config_dest_enable(config) >> config->mon_dest) & 1)) {
+            return 1;
+        }
+    }
     for (cls = 0; cls < NUM_CLASSES; cls++) {
         long long reserved = config->reserved_cells[cls];
         uint32_t expected = class_expected(config, cls);
@@ -567,6 +577,7 @@ int model_get_event(int run, long long seq)
     int index = model_find_event(run, seq);
     model_event *event;
     unsigned bucket;
+    int port;
 
     if (index >= 0) {
         return index;
@@ -591,6 +602,12 @@ int model_get_event(int run, long long seq)
     event->dest = -1;
     event->cls = -1;
     event->record_cls = -1;
+    event->copy_header_dest = -1;
+    event->copy_first = -1;
+    event->copy_last = -1;
+    for (port = 0; port < MAX_PORTS; port++) {
+        event->members[port] = -1;
+    }
     bucket = event_hash(run, seq);
     event->next_in_bucket = evb_model.buckets[bucket];
     evb_model.buckets[bucket] = index;
@@ -787,8 +804,18 @@ static void free_traffic(void)
     evb_model.rejection_count = evb_model.rejection_capacity = 0;
 }
 
+/* Reset and a run start clear the choice counts */
+void model_monitor_clear(void)
+{
+    memset(evb_model.mon_count, 0, sizeof evb_model.mon_count);
+    memset(evb_model.run_chosen, 0, sizeof evb_model.run_chosen);
+    memset(evb_model.run_copies, 0, sizeof evb_model.run_copies);
+    memset(evb_model.run_monitored, 0, sizeof evb_model.run_monitored);
+}
+
 static void clear_run_state(void)
 {
+    model_monitor_clear();
     memset(evb_model.newest_accept_valid, 0, sizeof evb_model.newest_accept_valid);
     memset(evb_model.order_valid, 0, sizeof evb_model.order_valid);
     evb_model.seen_valid = 0;
@@ -1061,10 +1088,11 @@ int evb_model_memory_fault(int kind, int port, int event_id, int position, int m
 {
     int index = model_find_event_id(evb_model.run, (uint32_t)event_id);
     model_event *event;
+    model_fragment *fragment = NULL;
     int k;
 
-    if (kind < FAULT_CORRECTED || kind > FAULT_LINK || port < 0 || port >= MAX_PORTS ||
-        index < 0) {
+    if (kind < FAULT_CORRECTED || kind > FAULT_LINK_CORRECTED || port < 0 ||
+        port >= MAX_PORTS || index < 0) {
         model_mismatch("memory fault of kind %d for port %d event %u has no stored fragment",
                        kind, port, (uint32_t)event_id);
         return 1;
@@ -1072,25 +1100,42 @@ int evb_model_memory_fault(int kind, int port, int event_id, int position, int m
     event = &evb_model.events[index];
     evb_model.settled = 0;
     evb_model.stats_dirty = 1;
-    for (k = 0; k < event->candidates[port].count; k++) {
-        model_fragment *fragment = &evb_model.fragments[event->candidates[port].items[k]];
+    for (k = 0; k < event->candidates[port].count && !fragment; k++) {
+        model_fragment *candidate = &evb_model.fragments[event->candidates[port].items[k]];
 
-        if (fragment->fate != FATE_OPEN) {
-            continue;
+        if (candidate->fate == FATE_OPEN) {
+            fragment = candidate;
         }
-        fragment->fault_kind = kind;
-        fragment->fault_position = (uint32_t)position;
-        fragment->fault_mask = (uint32_t)mask;
-        if (kind == FAULT_CORRECTED) {
+    }
+
+    /* A sent event still holds its cells while its copy or primary may read them */
+    if (!fragment && event->contents_fixed && event->members[port] >= 0 &&
+        evb_model.fragments[event->members[port]].fault_kind == FAULT_NONE &&
+        (event->sends == 2 || !event->sent ||
+         (evb_model.active.mon_prescale[event->cls] && event->dest != (int)evb_model.active.mon_dest))) {
+        fragment = &evb_model.fragments[event->members[port]];
+    }
+    if (!fragment) {
+        model_mismatch("memory fault of kind %d for port %d event %u: no stored fragment", kind,
+                       port, (uint32_t)event_id);
+        return 1;
+    }
+    fragment->fault_kind = kind;
+    fragment->fault_position = (uint32_t)position;
+    fragment->fault_mask = (uint32_t)mask;
+    fragment->fault_after = event->contents_fixed ? event->sends : 0;
+    fragment->fault_stat_epoch = evb_model.stat_epoch;
+    fragment->fault_reads = 0;
+
+    /* A fault after the first send is counted at the finish, by the reads that met it */
+    if (fragment->fault_after == 0) {
+        if (kind == FAULT_CORRECTED || kind == FAULT_LINK_CORRECTED) {
             evb_model.ecc_corrected++;
         } else {
             evb_model.ecc_uncorrectable++;
         }
-        return 0;
     }
-    model_mismatch("memory fault of kind %d for port %d event %u: no stored fragment", kind, port,
-                   (uint32_t)event_id);
-    return 1;
+    return 0;
 }
 
 long long evb_model_event_deadline(int event_id, int cls)

@@ -44,11 +44,14 @@ void evb_model_record_cycle(long long cycle);
 
 /*
  * Memory fault injected into the stored fragment of a port and event: kind 1
- * a corrected single-bit error in a data or link word, kind 2 a double-bit
- * error that turns payload word position into its value XOR mask, kind 3 a
- * double-bit error in the link that leaves cell position, the cells of a
- * fragment counted from 0 in arrival order. Returns 0 when the fragment is
- * known and still stored.
+ * a corrected single-bit error in a data word, kind 2 a double-bit error that
+ * turns payload word position into its value XOR mask, kind 3 a double-bit
+ * error in the link that leaves cell position, the cells of a fragment
+ * counted from 0 in arrival order, and kind 4 a corrected error in that link.
+ * Kinds 1 and 4 differ only in a copied event, whose freeing reads the links
+ * once more. A fault reported after the first send of a copied event is met
+ * only by the later reads. Returns 0 when the fragment is known and still
+ * stored.
  */
 int evb_model_memory_fault(int kind, int port, int event_id, int position, int mask);
 

@@ -590,6 +590,9 @@ static void finish_event(model_event *event)
                        "record",
                        event->id);
     }
+    if (event->copies && !event->sent) {
+        model_mismatch("event %u was copied, but its primary was never sent", event->id);
+    }
     if (event->record_type == 2 && !event->sent) {
         model_mismatch("event %u was reported forwarded but never sent", event->id);
     }
@@ -614,7 +617,8 @@ static void finish_event(model_event *event)
     event->finished = 1;
 }
 
-/* Cells a broken link leaves allocated until the drain */
+/* Cells a broken link leaves allocated until the drain. A link met by no
+ * read of the event can still be met by the freeing after a copy. */
 static void settle_leaks(void)
 {
     count_range leaked = {0, 0};
@@ -622,29 +626,109 @@ static void settle_leaks(void)
 
     for (index = 0; index < evb_model.fragment_count; index++) {
         const model_fragment *fragment = &evb_model.fragments[index];
+        const model_event *event;
         long long cells;
         long long sent;
         long long cell;
+        long long cut = 0;
 
         if (fragment->fault_kind != FAULT_LINK || fragment->fate != FATE_SENT ||
-            fragment->stat_epoch != evb_model.stat_epoch) {
+            fragment->fault_stat_epoch != evb_model.stat_epoch) {
             continue;
         }
+        event = &evb_model.events[fragment->event];
         cells = (fragment->stored + CELL_WORDS - 1) / CELL_WORDS;
+        for (cell = (long long)fragment->fault_position + FRAGMENT_CHAINS; cell < cells;
+             cell += FRAGMENT_CHAINS) {
+            cut++;
+        }
+        if (!fragment->fault_reads) {
+            if (event->copies) {
+                leaked.hi += cut;
+                evb_model.irq_memory_maybe |= IRQ_ECC_UNCORRECTABLE;
+            }
+            continue;
+        }
         sent = (fragment->sent_stored + CELL_WORDS - 1) / CELL_WORDS;
         if (sent > (long long)fragment->fault_position + FRAGMENT_CHAINS) {
             sent = (long long)fragment->fault_position + FRAGMENT_CHAINS;
         }
-        for (cell = (long long)fragment->fault_position + FRAGMENT_CHAINS; cell < cells;
-             cell += FRAGMENT_CHAINS) {
-            leaked.lo++;
-        }
+        leaked.lo += cut;
         leaked.hi += cells - sent;
     }
     if (leaked.lo > evb_model.leaked.lo) {
         evb_model.irq_memory |= IRQ_LEAK;
     }
     evb_model.leaked = leaked;
+}
+
+/* The copy had not finished when its primary started, so the freeing after
+ * both reads the links once more. The model sees the primary start only at
+ * its first offered beat, so an earlier copy leaves it open. */
+static int event_kept_for_copy(const model_event *event)
+{
+    return event->copy_read > event->primary_read || event->copy_last >= event->sent_first;
+}
+
+/* ECC counts of the reads after the first and of the freeing after a copy */
+static void settle_memory_reads(void)
+{
+    count_range corrected = {0, 0};
+    count_range uncorrectable = {0, 0};
+    int index;
+
+    for (index = 0; index < evb_model.fragment_count; index++) {
+        const model_fragment *fragment = &evb_model.fragments[index];
+        const model_event *event;
+        count_range *range;
+        long long extra;
+
+        if (fragment->fault_kind == FAULT_NONE || fragment->event < 0 ||
+            fragment->fault_stat_epoch != evb_model.stat_epoch) {
+            continue;
+        }
+        event = &evb_model.events[fragment->event];
+        if (!event->contents_fixed || event->members[fragment->port] != index) {
+            continue;
+        }
+        range = fragment->fault_kind == FAULT_CORRECTED ||
+                        fragment->fault_kind == FAULT_LINK_CORRECTED
+                    ? &corrected
+                    : &uncorrectable;
+
+        /* The fault call counted the first read of a fault reported before any send */
+        extra = fragment->fault_reads - (fragment->fault_after == 0 ? 1 : 0);
+        if (extra > 0) {
+            range->lo += extra;
+            range->hi += extra;
+        }
+        if (FAULT_IN_LINK(fragment->fault_kind) && event->copies && event->sent) {
+            if (fragment->fault_after < 2 && event_kept_for_copy(event)) {
+                range->lo++;
+            } else if (!fragment->fault_reads) {
+                evb_model.irq_memory_maybe |= range == &corrected ? IRQ_ECC_CORRECTED
+                                                                  : IRQ_ECC_UNCORRECTABLE;
+            }
+            range->hi++;
+        }
+    }
+    evb_model.ecc_extra_corrected = corrected;
+    evb_model.ecc_extra_uncorrectable = uncorrectable;
+}
+
+/* Chosen events against the copies and monitored primaries seen */
+static void check_choices(void)
+{
+    int cls;
+
+    for (cls = 0; cls < NUM_CLASSES; cls++) {
+        if (evb_model.run_copies[cls] + evb_model.run_monitored[cls] > evb_model.run_chosen[cls]) {
+            model_mismatch("class %d: %lld copies and %lld monitored events, but only %lld "
+                           "events chosen",
+                           cls, evb_model.run_copies[cls], evb_model.run_monitored[cls],
+                           evb_model.run_chosen[cls]);
+        }
+    }
 }
 
 int evb_model_finish(void)
@@ -715,6 +799,8 @@ int evb_model_finish(void)
 
     model_settle_out_of_order();
     settle_leaks();
+    settle_memory_reads();
+    check_choices();
     evb_model.settled = 1;
     model_compute_stats();
     evb_model.finished_stats = evb_model.stats;
@@ -979,6 +1065,29 @@ void model_compute_stats(void)
     add_exact(&table->global[GLOBAL_ACCEPTS_RECEIVED], evb_model.accepts_received);
     add_exact(&table->global[GLOBAL_ECC_CORRECTED], evb_model.ecc_corrected);
     add_exact(&table->global[GLOBAL_ECC_UNCORRECTABLE], evb_model.ecc_uncorrectable);
+    table->global[GLOBAL_ECC_CORRECTED].lo += evb_model.ecc_extra_corrected.lo;
+    table->global[GLOBAL_ECC_CORRECTED].hi += evb_model.ecc_extra_corrected.hi;
+    table->global[GLOBAL_ECC_UNCORRECTABLE].lo += evb_model.ecc_extra_uncorrectable.lo;
+    table->global[GLOBAL_ECC_UNCORRECTABLE].hi += evb_model.ecc_extra_uncorrectable.hi;
+    for (cls = 0; cls < NUM_CLASSES; cls++) {
+        long long skips = evb_model.stat_chosen[cls] - evb_model.stat_copies[cls] -
+                          evb_model.stat_monitored[cls];
+
+        if (skips < 0) {
+            skips = 0;
+        }
+        table->skips_total[cls] = skips;
+        add_exact(&table->monitor[cls][0], evb_model.stat_copies[cls]);
+        table->monitor[cls][1].hi = skips;
+        table->monitor[cls][2].hi = skips;
+
+        /* A statistics clear under traffic can fall between a choice and its copy */
+        if (evb_model.monitor_stats_inexact) {
+            table->monitor[cls][0].lo = 0;
+            table->monitor[cls][1].hi = evb_model.stat_chosen[cls];
+            table->monitor[cls][2].hi = evb_model.stat_chosen[cls];
+        }
+    }
     table->global[GLOBAL_LEAKED_CELLS] = evb_model.leaked;
     if (evb_model.out_of_order_epoch == evb_model.stat_epoch) {
         table->global[GLOBAL_OUT_OF_ORDER_OPENS] = evb_model.out_of_order_opens;
@@ -989,5 +1098,6 @@ void model_compute_stats(void)
         table->busy[index].hi = NEVER_CYCLE;
     }
     memset(evb_model.observed_valid, 0, sizeof evb_model.observed_valid);
+    memset(evb_model.observed_skips_valid, 0, sizeof evb_model.observed_skips_valid);
     evb_model.stats_dirty = 0;
 }

@@ -139,6 +139,12 @@ typedef struct {
     uint32_t fault_position;
     uint32_t fault_mask;
     int sent_stored;
+
+    /* Sends of the event already seen when the fault was reported, so only
+     * the reads from that send on meet it, and the reads that met it */
+    int fault_after;
+    int fault_stat_epoch;
+    int fault_reads;
 } model_fragment;
 
 /* Memory faults, as evb_model_memory_fault takes them */
@@ -146,8 +152,12 @@ enum memory_fault {
     FAULT_NONE,
     FAULT_CORRECTED,
     FAULT_DATA,
-    FAULT_LINK
+    FAULT_LINK,
+    FAULT_LINK_CORRECTED
 };
+
+/* Fault kinds that sit in a chain link */
+#define FAULT_IN_LINK(kind) ((kind) == FAULT_LINK || (kind) == FAULT_LINK_CORRECTED)
 
 /* Interrupt causes of IRQ_STATUS */
 #define IRQ_CFG_REJECT 0x01u
@@ -173,12 +183,16 @@ typedef struct {
     uint32_t handles_xon;
     uint32_t cam_xoff;
     uint32_t id_window;
+    uint32_t mon_dest;
+    uint32_t mon_cells;
+    uint32_t mon_quantum;
     uint32_t class_ctrl[NUM_CLASSES];
     uint32_t expected[NUM_CLASSES];
     uint32_t timeout[NUM_CLASSES];
     uint32_t frag_max_cells[NUM_CLASSES];
     uint32_t reserved_cells[NUM_CLASSES];
     uint32_t quantum[NUM_CLASSES];
+    uint32_t mon_prescale[NUM_CLASSES];
 } model_config;
 
 typedef struct {
@@ -243,6 +257,21 @@ typedef struct {
     int out_of_order_certain;
     int out_of_order_possible;
 
+    /* Contents fixed by the first send, primary or copy, and the member
+     * fragment of each port */
+    int contents_fixed;
+    int members[MAX_PORTS];
+    int sends;
+
+    /* primary and monitoring copy */
+    int monitored;
+    int primary_read;
+    int copies;
+    int copy_read;
+    int copy_header_dest;
+    long long copy_first;
+    long long copy_last;
+
     int finished;
 } model_event;
 
@@ -285,13 +314,16 @@ typedef struct {
 #define STAT_CLASS_COUNTERS 8
 #define STAT_GLOBAL_COUNTERS 11
 #define STAT_BUSY_COUNTERS 6
+#define STAT_MONITOR_COUNTERS 3
 
 typedef struct {
     count_range port[MAX_PORTS][STAT_PORT_COUNTERS];
     count_range cls[NUM_CLASSES][STAT_CLASS_COUNTERS];
     count_range global[STAT_GLOBAL_COUNTERS];
     count_range busy[STAT_BUSY_COUNTERS];
+    count_range monitor[NUM_CLASSES][STAT_MONITOR_COUNTERS];
     long long port_total[MAX_PORTS];
+    long long skips_total[NUM_CLASSES];
 } stat_table;
 
 typedef struct {
@@ -390,6 +422,26 @@ typedef struct {
     long long ecc_uncorrectable;
     count_range leaked;
     uint32_t irq_memory;
+    uint32_t irq_memory_maybe;
+
+    /* ECC counts of the second read, and the freeing after both, of a
+     * copied event, worked out at the finish */
+    count_range ecc_extra_corrected;
+    count_range ecc_extra_uncorrectable;
+
+    /* Monitoring choice: the count of each class since its last choice, and
+     * the chosen events, copies and monitored primaries since reset or run
+     * start and since the last statistics clear */
+    int mon_count[NUM_CLASSES];
+    long long run_chosen[NUM_CLASSES];
+    long long run_copies[NUM_CLASSES];
+    long long run_monitored[NUM_CLASSES];
+    long long stat_chosen[NUM_CLASSES];
+    long long stat_copies[NUM_CLASSES];
+    long long stat_monitored[NUM_CLASSES];
+    int monitor_stats_inexact;
+    int observed_skips_valid[NUM_CLASSES][2];
+    uint32_t observed_skips[NUM_CLASSES][2];
 
     /* counters known at the call */
     long long accepts_received;
@@ -446,6 +498,7 @@ long long event_open_lo(const model_event *event);
 long long fragment_lookup_lo(const model_fragment *fragment);
 long long fragment_lookup_hi(const model_fragment *fragment);
 void model_run_start(void);
+void model_monitor_clear(void);
 
 /* evb_model_regs.c */
 void model_registers_reset(void);

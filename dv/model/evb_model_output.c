@@ -122,13 +122,20 @@ static void check_destination(const model_event *event, int cls, int dest)
     }
 }
 
+/* A read of an event meets the fault of a member only if it came after the
+ * fault was reported. Reads are numbered by the sends of the event. */
+static int read_sees_fault(const model_fragment *fragment, int read)
+{
+    return fragment->fault_kind != FAULT_NONE && read >= fragment->fault_after;
+}
+
 /* Stored words a fragment can show. A broken link ends its data at a cell
  * boundary before the first cell that the link would have reached. */
-static int stored_allowed(const model_fragment *fragment, uint32_t stored)
+static int stored_allowed(const model_fragment *fragment, uint32_t stored, int sees)
 {
     uint32_t reach;
 
-    if (fragment->fault_kind != FAULT_LINK) {
+    if (!sees || fragment->fault_kind != FAULT_LINK) {
         return stored == fragment->stored;
     }
     reach = (fragment->fault_position + FRAGMENT_CHAINS) * CELL_WORDS;
@@ -140,11 +147,11 @@ static int stored_allowed(const model_fragment *fragment, uint32_t stored)
 
 /* Payload words that must match: after a broken link the words from the first
  * cell that it would have reached are not the fragment's */
-static uint32_t checked_words(const model_fragment *fragment, uint32_t stored)
+static uint32_t checked_words(const model_fragment *fragment, uint32_t stored, int sees)
 {
     uint32_t reach = (fragment->fault_position + FRAGMENT_CHAINS) * CELL_WORDS;
 
-    if (fragment->fault_kind == FAULT_LINK && stored > reach) {
+    if (sees && fragment->fault_kind == FAULT_LINK && stored > reach) {
         return reach;
     }
     return stored;
@@ -153,8 +160,9 @@ static uint32_t checked_words(const model_fragment *fragment, uint32_t stored)
 /* Compare one emitted fragment with a transferred one */
 static int compare_fragment(const model_fragment *fragment, const uint32_t *header,
                             const uint32_t *payload, uint32_t event_bcid, uint32_t event_id,
-                            int report)
+                            int report, int read)
 {
+    int sees = read_sees_fault(fragment, read);
     uint32_t declared = header[1] & 0x1FFF;
     uint32_t stored = (header[1] >> 16) & 0x1FFF;
     uint32_t bcid = header[2] & 0xFFF;
@@ -163,7 +171,7 @@ static int compare_fragment(const model_fragment *fragment, const uint32_t *head
     uint32_t index;
     int differences = 0;
 
-    if (declared != fragment->length || !stored_allowed(fragment, stored) ||
+    if (declared != fragment->length || !stored_allowed(fragment, stored, sees) ||
         bcid != fragment->bcid) {
         differences++;
         if (report) {
@@ -180,12 +188,12 @@ static int compare_fragment(const model_fragment *fragment, const uint32_t *head
                            fragment->port, flags, want_flags);
         }
     }
-    for (index = 0; index < checked_words(fragment, stored); index++) {
+    for (index = 0; index < checked_words(fragment, stored, sees); index++) {
         uint32_t word = payload[8 * (index / 8) + index % 8];
         uint32_t want = fragment->payload[index];
 
         /* An uncorrectable data word is sent as read */
-        if (fragment->fault_kind == FAULT_DATA && index == fragment->fault_position) {
+        if (sees && fragment->fault_kind == FAULT_DATA && index == fragment->fault_position) {
             want ^= fragment->fault_mask;
         }
         if (word != want) {
@@ -218,8 +226,7 @@ static int pick_fragment(model_event *event, int port, int cls, const uint32_t *
         if (first_open < 0) {
             first_open = k;
         }
-        if (!compare_fragment(fragment, header, payload, event_bcid, event->id, 0)) {
-            fragment->sent_stored = (int)((header[1] >> 16) & 0x1FFF);
+        if (!compare_fragment(fragment, header, payload, event_bcid, event->id, 0, 0)) {
             if (k != first_open) {
                 int j;
 
@@ -245,7 +252,7 @@ static int pick_fragment(model_event *event, int port, int cls, const uint32_t *
         return -1;
     }
     compare_fragment(&evb_model.fragments[list->items[first_open]], header, payload, event_bcid,
-                     event->id, 1);
+                     event->id, 1, 0);
     return -1;
 }
 
@@ -290,6 +297,94 @@ static uint32_t payload_keep(uint32_t words_in_beat)
     return words_in_beat >= 8 ? FULL_KEEP : (1u << (4 * words_in_beat)) - 1;
 }
 
+/* Header bits of a monitoring copy and of a chosen event */
+#define HEADER_COPY 0x10u
+#define HEADER_MONITORED 0x20u
+
+/* Choice count of a class at the send of a primary, in send order. The count
+ * after k sends does not depend on the order of the closes. */
+static void count_choice(int cls)
+{
+    uint32_t prescale = evb_model.active.mon_prescale[cls];
+
+    if (!prescale) {
+        return;
+    }
+    evb_model.mon_count[cls]++;
+    if ((uint32_t)evb_model.mon_count[cls] >= prescale) {
+        evb_model.mon_count[cls] = 0;
+        evb_model.run_chosen[cls]++;
+        evb_model.stat_chosen[cls]++;
+    }
+}
+
+/* A copy may still read the event after this send */
+static int copy_may_follow(const model_event *event)
+{
+    return !event->copies && evb_model.active.mon_prescale[event->cls] &&
+           event->dest != (int)evb_model.active.mon_dest;
+}
+
+/* Header checks that only a copy or only a primary has */
+static int check_send_kind(const model_event *event, int dest, int cls, int header_dest, int copy,
+                           int monitored)
+{
+    uint32_t monitor = evb_model.active.mon_dest;
+    uint32_t prescale = evb_model.active.mon_prescale[cls];
+    uint32_t id = event->id;
+
+    if (copy) {
+        if (event->copies) {
+            model_mismatch("event %u was copied twice", id);
+            return 1;
+        }
+        if (!monitored) {
+            model_mismatch("copy of event %u has the monitored bit clear", id);
+        }
+        if (!prescale) {
+            model_mismatch("copy of event %u of class %d, whose MON_PRESCALE is 0", id, cls);
+        }
+        if (dest != (int)monitor) {
+            model_mismatch("copy of event %u on destination %d, MON_DEST is %u", id, dest,
+                           monitor);
+        }
+        if (header_dest == (int)monitor) {
+            model_mismatch("copy of event %u, whose own destination %d is MON_DEST", id,
+                           header_dest);
+        }
+        if (event->sent && event->dest != header_dest) {
+            model_mismatch("copy of event %u names destination %d, the primary left on %d", id,
+                           header_dest, event->dest);
+        }
+        if (event->record_type == 1) {
+            model_mismatch("copy of event %u, which was discarded", id);
+        }
+        return 0;
+    }
+    if (event->sent) {
+        model_mismatch("event %u was sent twice", id);
+        return 1;
+    }
+    if (header_dest != dest) {
+        model_mismatch("event %u on destination %d names destination %d", id, dest, header_dest);
+    }
+    if (monitored && (!prescale || dest != (int)monitor)) {
+        model_mismatch("event %u on destination %d has the monitored bit, MON_DEST %u and "
+                       "MON_PRESCALE %u",
+                       id, dest, monitor, prescale);
+    }
+    if (!monitored && prescale == 1 && dest == (int)monitor) {
+        model_mismatch("event %u on MON_DEST lacks the monitored bit, every event of class %d is "
+                       "chosen",
+                       id, cls);
+    }
+    if (event->copies && event->copy_header_dest != dest) {
+        model_mismatch("event %u left on destination %d, its copy named %d", id, dest,
+                       event->copy_header_dest);
+    }
+    return 0;
+}
+
 int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep, int beats,
                           long long first_cycle, long long last_cycle)
 {
@@ -304,6 +399,11 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     uint32_t want_status;
     int partial;
     int cls;
+    int copy;
+    int monitored;
+    int header_dest;
+    int first_send;
+    int read;
     int index;
     int beat;
     int port;
@@ -324,6 +424,9 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
 
     /* Event header */
     cls = (int)(header[0] & 3);
+    header_dest = (int)((header[0] >> 2) & 3);
+    copy = (header[0] & HEADER_COPY) != 0;
+    monitored = (header[0] & HEADER_MONITORED) != 0;
     id = header[1];
     bcid = header[2] & 0xFFF;
     received = header[3] & 0xFFFF;
@@ -333,7 +436,7 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
         model_mismatch("event %u: header tkeep 0x%08X", id, keep[0]);
     }
     if ((header[0] >> 16) != EVENT_MARKER || ((header[0] >> 8) & 0xFF) != FORMAT_VERSION ||
-        (header[0] & 0xF0) || (int)((header[0] >> 2) & 3) != dest) {
+        (header[0] & 0xC0)) {
         model_mismatch("event %u: header word 0 is 0x%08X on destination %d", id, header[0], dest);
     }
     if (header[2] & ~0xFFFu) {
@@ -346,18 +449,19 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
 
     index = model_get_event(evb_model.run, model_unwrap(id));
     event = &evb_model.events[index];
-    if (event->sent) {
-        model_mismatch("event %u was sent twice", id);
+    if (check_send_kind(event, dest, cls, header_dest, copy, monitored)) {
         return 1;
     }
+    first_send = !event->contents_fixed;
+    read = event->sends;
 
     /* Class, BCID, masks and destination */
-    model_check_identity(index, cls, bcid, "event");
+    model_check_identity(index, cls, bcid, copy ? "copy of event" : "event");
     if (expected != class_expected(&evb_model.active, cls)) {
         model_mismatch("event %u: expected port mask 0x%04X, class %d has 0x%04X", id, expected,
                        cls, class_expected(&evb_model.active, cls));
     }
-    check_destination(event, cls, dest);
+    check_destination(event, cls, header_dest);
     if (received & ~(evb_model.active.port_enable & evb_model.port_mask)) {
         model_mismatch("event %u: received mask 0x%04X has ports that are not enabled", id,
                        received);
@@ -374,6 +478,17 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     }
     if (partial && (received & expected) == expected) {
         model_mismatch("event %u: partial event with every expected port", id);
+    }
+
+    /* The second send of an event shows the contents of the first */
+    if (!first_send && (received != event->received || partial != event->partial ||
+                        cls != event->cls || bcid != event->bcid)) {
+        model_mismatch("event %u: %s has class %d BCID %u ports 0x%04X partial %d, the %s had "
+                       "%d %u 0x%04X %d",
+                       id, copy ? "copy" : "primary", cls, bcid, received, partial,
+                       copy ? "primary" : "copy", event->cls, event->bcid, event->received,
+                       event->partial);
+        return 1;
     }
 
     /* Fragments in ascending port order */
@@ -436,7 +551,28 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
             check_zero(words + 8 * (beat + (int)k), (int)words_in_beat, 7, "payload padding", id);
         }
 
-        members[port] = pick_fragment(event, port, cls, fragment_header, words + 8 * beat, bcid);
+        /* Match a transferred fragment, or the member that the first send used */
+        if (first_send) {
+            members[port] =
+                pick_fragment(event, port, cls, fragment_header, words + 8 * beat, bcid);
+        } else if (event->members[port] >= 0 &&
+                   !evb_model.fragments[event->members[port]].payload) {
+            /* Freed after a send that no copy could follow, which is reported above */
+            members[port] = event->members[port];
+        } else if (event->members[port] >= 0 &&
+                   !compare_fragment(&evb_model.fragments[event->members[port]], fragment_header,
+                                     words + 8 * beat, bcid, id, 1, read)) {
+            members[port] = event->members[port];
+        }
+        if (members[port] >= 0 &&
+            read_sees_fault(&evb_model.fragments[members[port]], read)) {
+            model_fragment *member = &evb_model.fragments[members[port]];
+
+            if (!member->fault_reads || (int)stored < member->sent_stored) {
+                member->sent_stored = (int)stored;
+            }
+            member->fault_reads++;
+        }
         beat += (int)payload_beats;
 
         if (flags & (FLAG_CRC_ERROR | FLAG_LENGTH_ERROR)) {
@@ -450,7 +586,7 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
         }
     }
 
-    /* An uncorrectable error in a member's data or links marks the event */
+    /* An uncorrectable error met by this read marks this event alone */
     for (port = 0; port < MAX_PORTS; port++) {
         const model_fragment *member;
 
@@ -458,9 +594,12 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
             continue;
         }
         member = &evb_model.fragments[members[port]];
-        if (member->fault_kind == FAULT_CORRECTED) {
+        if (!read_sees_fault(member, read)) {
+            continue;
+        }
+        if (member->fault_kind == FAULT_CORRECTED || member->fault_kind == FAULT_LINK_CORRECTED) {
             evb_model.irq_memory |= IRQ_ECC_CORRECTED;
-        } else if (member->fault_kind != FAULT_NONE) {
+        } else {
             evb_model.irq_memory |= IRQ_ECC_UNCORRECTABLE;
             status |= STATUS_DATA_ERROR;
         }
@@ -496,52 +635,95 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
     }
     check_zero(trailer, 4, 7, "trailer", id);
 
-    /* Record the outcome */
+    /* The first send fixes the contents, and later fragments cannot join */
     event = &evb_model.events[index];
-    event->sent = 1;
-    event->dest = dest;
-    event->cls = cls;
-    event->bcid = bcid;
-    event->received = received;
-    event->expected = expected;
-    event->partial = partial;
-    event->sent_stat_epoch = evb_model.stat_epoch;
-    event->sent_first = first_cycle;
-    event->sent_last = last_cycle;
-    for (port = 0; port < MAX_PORTS; port++) {
-        model_fragment *fragment;
+    if (first_send) {
+        event->contents_fixed = 1;
+        event->cls = cls;
+        event->bcid = bcid;
+        event->received = received;
+        event->expected = expected;
+        event->partial = partial;
+        for (port = 0; port < MAX_PORTS; port++) {
+            model_fragment *fragment;
 
-        if (members[port] < 0) {
-            continue;
+            event->members[port] = members[port];
+            if (members[port] < 0) {
+                continue;
+            }
+            fragment = &evb_model.fragments[members[port]];
+            fragment->fate = FATE_SENT;
+            if (fragment->truncated) {
+                event->truncated_any = 1;
+            }
         }
-        fragment = &evb_model.fragments[members[port]];
-        fragment->fate = FATE_SENT;
-        free(fragment->payload);
-        fragment->payload = NULL;
-        if (fragment->last_cycle > last_member) {
-            last_member = fragment->last_cycle;
+    }
+    for (port = 0; port < MAX_PORTS; port++) {
+        if (event->members[port] >= 0 &&
+            evb_model.fragments[event->members[port]].last_cycle > last_member) {
+            last_member = evb_model.fragments[event->members[port]].last_cycle;
         }
-        if (fragment->truncated) {
-            event->truncated_any = 1;
+    }
+    event->sends++;
+
+    if (copy) {
+        event->copies = 1;
+        event->copy_read = read;
+        event->copy_header_dest = header_dest;
+        event->copy_first = first_cycle;
+        event->copy_last = last_cycle;
+        evb_model.run_copies[cls]++;
+        evb_model.stat_copies[cls]++;
+    } else {
+        event->sent = 1;
+        event->dest = dest;
+        event->monitored = monitored;
+        event->primary_read = read;
+        event->sent_stat_epoch = evb_model.stat_epoch;
+        event->sent_first = first_cycle;
+        event->sent_last = last_cycle;
+        count_choice(cls);
+        if (monitored) {
+            evb_model.run_monitored[cls]++;
+            evb_model.stat_monitored[cls]++;
+        }
+    }
+
+    /* Keep the payload while the other send of the event may still come */
+    if (event->sent && !copy_may_follow(event)) {
+        for (port = 0; port < MAX_PORTS; port++) {
+            if (event->members[port] >= 0) {
+                free(evb_model.fragments[event->members[port]].payload);
+                evb_model.fragments[event->members[port]].payload = NULL;
+            }
         }
     }
 
     /* Close window: after the last member, and before the first beat out */
     if (!partial) {
         event->close_lo = last_member;
-        event->close_hi = last_member + ORDER_MARGIN;
+        if (first_send) {
+            event->close_hi = last_member + ORDER_MARGIN;
+        }
     } else if (event->has_accept) {
         event->close_lo = event->accept_cycle + (long long)event->timeout;
-        event->close_hi = NEVER_CYCLE;
+        if (first_send) {
+            event->close_hi = NEVER_CYCLE;
+        }
     } else {
         event->close_lo = -NEVER_CYCLE;
-        event->close_hi = NEVER_CYCLE;
+        if (first_send) {
+            event->close_hi = NEVER_CYCLE;
+        }
     }
     if (first_cycle < event->close_hi) {
         event->close_hi = first_cycle;
     }
+    if (copy) {
+        return evb_model.mismatches > before;
+    }
 
-    /* Order within the class on this destination */
+    /* Order within the class on this destination, for primaries only */
     if (evb_model.order_valid[dest][cls]) {
         if (class_id_ordered(&evb_model.active, cls)) {
             if (!id_newer(id, evb_model.order_last_id[dest][cls])) {
@@ -685,6 +867,10 @@ int model_match_record(int record_index)
     /* Fragments of a discarded event are accounted by its record */
     if (type == 1) {
         int member_port;
+
+        if (event->copies) {
+            model_mismatch("event %u was discarded, but a copy of it was sent", id);
+        }
 
         for (member_port = 0; member_port < MAX_PORTS; member_port++) {
             int_list *list = &event->candidates[member_port];

@@ -20,8 +20,9 @@
 #define REG_ERR_COUNT 0x024
 #define REG_ERR_POP 0x028
 #define REG_ERR_HEAD 0x030
+#define REG_MON_CHARGED 0x040
 #define REG_SHADOW_FIRST 0x100
-#define REG_SHADOW_LAST 0x130
+#define REG_SHADOW_LAST 0x13C
 #define REG_CLASS_BASE 0x200
 #define CLASS_STRIDE 0x20
 #define REG_PORT_STAT_BASE 0x400
@@ -29,6 +30,8 @@
 #define REG_CLASS_STAT_BASE 0x500
 #define CLASS_STAT_STRIDE 0x20
 #define REG_GLOBAL_STAT_BASE 0x580
+#define REG_MONITOR_STAT_BASE 0x5C0
+#define MONITOR_STAT_STRIDE 0x10
 #define REG_BUSY_TIME_BASE 0x600
 
 #define BLOCK_ID 0xEB0C0001u
@@ -94,6 +97,9 @@ static uint32_t *shadow_field(model_config *config, uint32_t addr, uint32_t *mas
         case 0x14:
             *mask = 0xFFFF;
             return &config->quantum[cls];
+        case 0x18:
+            *mask = 0xFFFF;
+            return &config->mon_prescale[cls];
         default:
             return NULL;
         }
@@ -138,14 +144,36 @@ static uint32_t *shadow_field(model_config *config, uint32_t addr, uint32_t *mas
     case 0x130:
         *mask = 0x7FFFFFFF;
         return &config->id_window;
+    case 0x134:
+        *mask = 0x3;
+        return &config->mon_dest;
+    case 0x138:
+        *mask = cells;
+        return &config->mon_cells;
+    case 0x13C:
+        *mask = 0xFFFF;
+        return &config->mon_quantum;
     default:
         return NULL;
     }
 }
 
+/* Counter of the monitoring block of a class, -1 outside it */
+static int monitor_counter(uint32_t addr)
+{
+    uint32_t offset;
+
+    if (addr < REG_MONITOR_STAT_BASE ||
+        addr >= REG_MONITOR_STAT_BASE + NUM_CLASSES * MONITOR_STAT_STRIDE) {
+        return -1;
+    }
+    offset = (addr - REG_MONITOR_STAT_BASE) % MONITOR_STAT_STRIDE;
+    return offset / 4 < STAT_MONITOR_COUNTERS ? (int)(offset / 4) : -1;
+}
+
 static int is_statistic(uint32_t addr)
 {
-    return (addr >= REG_PORT_STAT_BASE && addr < REG_PORT_STAT_BASE + MAX_PORTS * PORT_STAT_STRIDE) ||
+    return monitor_counter(addr) >= 0 || (addr >= REG_PORT_STAT_BASE && addr < REG_PORT_STAT_BASE + MAX_PORTS * PORT_STAT_STRIDE) ||
            (addr >= REG_CLASS_STAT_BASE &&
             addr < REG_CLASS_STAT_BASE + NUM_CLASSES * CLASS_STAT_STRIDE) ||
            (addr >= REG_GLOBAL_STAT_BASE && addr < REG_GLOBAL_STAT_BASE + 4 * STAT_GLOBAL_COUNTERS) ||
@@ -159,7 +187,8 @@ static int register_kind(uint32_t addr)
     if (addr & 3) {
         return REGISTER_NONE;
     }
-    if (addr <= REG_ERR_POP || (addr >= REG_ERR_HEAD && addr <= REG_ERR_HEAD + 0xC)) {
+    if (addr <= REG_ERR_POP || (addr >= REG_ERR_HEAD && addr <= REG_ERR_HEAD + 0xC) ||
+        addr == REG_MON_CHARGED) {
         return REGISTER_LIVE;
     }
     if (shadow_field(&evb_model.shadow, addr, &mask)) {
@@ -209,6 +238,9 @@ void model_registers_reset(void)
     config->handles_xon = (uint32_t)evb_model.num_handles / 4;
     config->cam_xoff = (uint32_t)evb_model.num_cam - 1;
     config->id_window = 65536;
+    config->mon_dest = 0;
+    config->mon_cells = (uint32_t)evb_model.num_cells / 8;
+    config->mon_quantum = 16384;
     for (cls = 0; cls < NUM_CLASSES; cls++) {
         config->class_ctrl[cls] = 0x15;
         config->expected[cls] = evb_model.port_mask;
@@ -216,6 +248,7 @@ void model_registers_reset(void)
         config->frag_max_cells[cls] = frag_max;
         config->reserved_cells[cls] = 0;
         config->quantum[cls] = 16384;
+        config->mon_prescale[cls] = 0;
     }
     evb_model.active = *config;
     evb_model.loaded_valid = 0;
@@ -225,6 +258,7 @@ void model_registers_reset(void)
     evb_model.irq_enable = 0;
     evb_model.irq_cfg_reject = 0;
     evb_model.irq_memory = 0;
+    evb_model.irq_memory_maybe = 0;
 }
 
 void model_stats_clear(void)
@@ -236,7 +270,15 @@ void model_stats_clear(void)
     evb_model.ecc_corrected = 0;
     evb_model.ecc_uncorrectable = 0;
     memset(&evb_model.leaked, 0, sizeof evb_model.leaked);
+    memset(&evb_model.ecc_extra_corrected, 0, sizeof evb_model.ecc_extra_corrected);
+    memset(&evb_model.ecc_extra_uncorrectable, 0, sizeof evb_model.ecc_extra_uncorrectable);
     memset(&evb_model.finished_stats, 0, sizeof evb_model.finished_stats);
+
+    /* A clear under traffic may fall between a choice and its copy */
+    memset(evb_model.stat_chosen, 0, sizeof evb_model.stat_chosen);
+    memset(evb_model.stat_copies, 0, sizeof evb_model.stat_copies);
+    memset(evb_model.stat_monitored, 0, sizeof evb_model.stat_monitored);
+    evb_model.monitor_stats_inexact = !evb_model.settled;
     evb_model.stats_dirty = 1;
 }
 
@@ -339,6 +381,7 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
             evb_model.irq_cfg_reject = 0;
         }
         evb_model.irq_memory &= ~(value & bytes);
+        evb_model.irq_memory_maybe &= ~(value & bytes);
         break;
     case REG_IRQ_ENABLE:
         evb_model.irq_enable = ((evb_model.irq_enable & ~bytes) | (value & bytes)) & IRQ_CAUSES_MASK;
@@ -391,6 +434,10 @@ static int statistic_range(uint32_t addr, count_range *range, int *absent)
     } else if (addr >= REG_GLOBAL_STAT_BASE &&
                addr < REG_GLOBAL_STAT_BASE + 4 * STAT_GLOBAL_COUNTERS) {
         *range = table->global[(addr - REG_GLOBAL_STAT_BASE) / 4];
+    } else if (monitor_counter(addr) >= 0) {
+        int cls = (int)((addr - REG_MONITOR_STAT_BASE) / MONITOR_STAT_STRIDE);
+
+        *range = table->monitor[cls][monitor_counter(addr)];
     } else if (addr >= REG_BUSY_TIME_BASE && addr < REG_BUSY_TIME_BASE + 4 * STAT_BUSY_COUNTERS) {
         *range = unbounded_from(0);
         return 1;
@@ -473,6 +520,7 @@ static void read_rule_of(uint32_t addr, read_rule *rule)
         /* Memory causes are known once the block has drained, records are timing */
         rule->value = evb_model.irq_cfg_reject | evb_model.irq_memory;
         rule->exact_bits = evb_model.settled ? ~0x20u : ~0x30u;
+        rule->exact_bits &= ~evb_model.irq_memory_maybe;
         if (!evb_model.settled) {
             rule->exact_bits &= ~(IRQ_ECC_UNCORRECTABLE | IRQ_LEAK | IRQ_ECC_CORRECTED);
         } else if (evb_model.leaked.lo == 0 && evb_model.leaked.hi > 0) {
@@ -517,6 +565,19 @@ static void read_rule_of(uint32_t addr, read_rule *rule)
         break;
     case REG_ERR_POP:
         rule_exact(rule, 0);
+        break;
+    case REG_MON_CHARGED:
+        /* The drain frees every cell kept for a copy and recovers leaked ones */
+        if (evb_model.settled) {
+            rule_exact(rule, 0);
+        } else {
+            uint32_t cap = evb_model.active.mon_cells;
+
+            if (evb_model.loaded_valid && evb_model.loaded.mon_cells > cap) {
+                cap = evb_model.loaded.mon_cells;
+            }
+            rule_range(rule, 0, cap & 0xFFFF);
+        }
         break;
     default:
         /* Head record words */
@@ -609,6 +670,34 @@ int evb_model_check_read(int addr, int value)
     }
     if (bad) {
         return 1;
+    }
+
+    /* The two skip counters of a class add up to its chosen events that were
+     * neither copied nor sent monitored */
+    if (evb_model.settled && !evb_model.stats_dirty && monitor_counter(address) > 0) {
+        int cls = (int)((address - REG_MONITOR_STAT_BASE) / MONITOR_STAT_STRIDE);
+        int slot = monitor_counter(address) - 1;
+
+        evb_model.observed_skips_valid[cls][slot] = 1;
+        evb_model.observed_skips[cls][slot] = data;
+        if (!evb_model.observed_skips_valid[cls][1 - slot]) {
+            return 0;
+        }
+
+        /* Check each pair of reads once */
+        evb_model.observed_skips_valid[cls][0] = 0;
+        evb_model.observed_skips_valid[cls][1] = 0;
+        if (!evb_model.monitor_stats_inexact &&
+            evb_model.observed_skips[cls][0] + evb_model.observed_skips[cls][1] !=
+                (uint32_t)evb_model.stats.skips_total[cls]) {
+            model_mismatch("class %d: MON_SKIPS_QUEUE %u + MON_SKIPS_CHARGE %u is not the %lld "
+                           "chosen events left after %lld copies and %lld monitored events",
+                           cls, evb_model.observed_skips[cls][0], evb_model.observed_skips[cls][1],
+                           evb_model.stats.skips_total[cls], evb_model.stat_copies[cls],
+                           evb_model.stat_monitored[cls]);
+            return 1;
+        }
+        return 0;
     }
 
     /* Record port counters for the total check */

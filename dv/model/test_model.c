@@ -1858,6 +1858,477 @@ static void test_random(void)
     expect("TRUNCATED_FRAGS counts the truncated fragments", read_ok(0x598, (int)truncated));
 }
 
+/* Monitoring copies */
+
+#define REG_STATUS 0x008
+#define REG_MON_CHARGED 0x040
+#define REG_DEST_ENABLE 0x108
+#define REG_MON_DEST 0x134
+#define REG_MON_CELLS 0x138
+#define REG_MON_QUANTUM 0x13C
+#define REG_MON_COPIES 0x5C0
+#define REG_MON_SKIPS_QUEUE 0x5C4
+#define REG_MON_SKIPS_CHARGE 0x5C8
+#define MONITOR_STRIDE 0x10
+
+static event primary;
+
+static int prescale_reg(int cls)
+{
+    return 0x218 + 0x20 * cls;
+}
+
+/* Send one event of a class on the given ports and encode its primary */
+static void monitor_event(int cls, uint32_t id, uint32_t ports, int partial)
+{
+    const fragment *list[NUM_PORTS] = {NULL, NULL, NULL, NULL};
+    int port;
+
+    for (port = 0; port < NUM_PORTS; port++) {
+        if ((ports >> port) & 1) {
+            make_fragment(&parts[port], cls, id, 7, 12 + (uint32_t)port * 5,
+                          id * 16 + (uint32_t)port);
+            send(port, &parts[port]);
+            list[port] = &parts[port];
+        }
+    }
+    encode_event(&primary, (int)(id % 4), cls, id, 7, list, 0xF, partial, 32);
+}
+
+/* The copy of the encoded primary, or the primary with the monitored bit */
+static void make_copy(event *to, const event *from)
+{
+    *to = *from;
+    beat_of(to, 0)[0] |= 0x30u;
+    reseal(to);
+}
+
+static void make_monitored(event *to, const event *from)
+{
+    *to = *from;
+    beat_of(to, 0)[0] |= 0x20u;
+    reseal(to);
+}
+
+static void monitor_setup(int mon_dest, int prescale0, int prescale1)
+{
+    restart();
+    write_reg(REG_MON_DEST, mon_dest);
+    write_reg(prescale_reg(0), prescale0);
+    write_reg(prescale_reg(1), prescale1);
+}
+
+/* Forwarded timeout record of an event of four expected ports */
+static int forward_record(int cls, uint32_t id, uint32_t received, int forwarded)
+{
+    uint32_t missing = 0xFu & ~received;
+
+    evb_model_record_cycle(cycle);
+    return evb_model_error_record((int)((missing << 16) | ((uint32_t)cls << 4) |
+                                        (forwarded ? 2u : 1u)),
+                                  (int)id, (int)((received << 16) | 7u), (int)cycle);
+}
+
+static int skips_are(int cls, int queue, int charge)
+{
+    int base = REG_MON_COPIES + MONITOR_STRIDE * cls;
+
+    return evb_model_check_read(base + 4, queue) == 0 && evb_model_check_read(base + 8, charge) == 0;
+}
+
+static void test_monitor_registers(void)
+{
+    int value;
+    int exact;
+
+    restart();
+    expect("MON_DEST resets to 0", read_ok(REG_MON_DEST, 0));
+    expect("MON_CELLS resets to cells / 8", read_ok(REG_MON_CELLS, NUM_CELLS / 8));
+    expect("MON_QUANTUM resets to 16384", read_ok(REG_MON_QUANTUM, 16384));
+    expect("MON_PRESCALE of class 3 resets to 0", read_ok(prescale_reg(3), 0));
+    expect("MON_CHARGED reads 0 while drained", read_ok(REG_MON_CHARGED, 0));
+    expect("MON_COPIES of class 2 is 0", read_ok(REG_MON_COPIES + 2 * MONITOR_STRIDE, 0));
+    expect("offset 0x5CC after the skip counters is not listed",
+           evb_model_reg_expect(0x5CC, &value, &exact) == 1);
+    write_reg(REG_MON_DEST, 7);
+    expect("MON_DEST keeps bits 1:0", read_ok(REG_MON_DEST, 3));
+    write_reg(REG_MON_CELLS, 0x1FFFF);
+    expect("MON_CELLS keeps the full-build width", read_ok(REG_MON_CELLS, 0xFFFF));
+    write_reg(prescale_reg(1), 0x12345);
+    expect("MON_PRESCALE keeps bits 15:0", read_ok(prescale_reg(1), 0x2345));
+
+    /* Validity of the monitoring settings */
+    restart();
+    write_reg(REG_MON_CELLS, NUM_CELLS);
+    expect("MON_CELLS of every cell is valid", evb_model_check_read(REG_STATUS, 0x1) == 0);
+    write_reg(REG_MON_CELLS, NUM_CELLS + 1);
+    expect("MON_CELLS above the cells sets CFG_INVALID",
+           evb_model_check_read(REG_STATUS, 0x3) == 0 && evb_model_check_read(REG_STATUS, 0x1));
+    write_reg(REG_MON_CELLS, 16);
+    write_reg(REG_DEST_ENABLE, 0x2);
+    expect("a disabled MON_DEST without a prescale is valid",
+           evb_model_check_read(REG_STATUS, 0x1) == 0);
+    write_reg(prescale_reg(2), 4);
+    expect("a prescale with MON_DEST disabled sets CFG_INVALID",
+           evb_model_check_read(REG_STATUS, 0x3) == 0);
+    write_reg(REG_MON_DEST, 1);
+    expect("a prescale with MON_DEST enabled is valid", evb_model_check_read(REG_STATUS, 0x1) == 0);
+    write_reg(REG_DEST_ENABLE, 0);
+    expect("DEST_ENABLE zero enables destination 0 alone",
+           evb_model_check_read(REG_STATUS, 0x3) == 0);
+    write_reg(REG_MON_DEST, 0);
+    expect("MON_DEST 0 with DEST_ENABLE zero is valid", evb_model_check_read(REG_STATUS, 0x1) == 0);
+
+    /* MON_CHARGED is a range under traffic and at most MON_CELLS */
+    restart();
+    write_reg(REG_MON_CELLS, 40);
+    monitor_event(0, 21, 0xF, 0);
+    expect("MON_CHARGED within MON_CELLS is allowed under traffic",
+           evb_model_check_read(REG_MON_CHARGED, 40) == 0);
+    expect("MON_CHARGED above MON_CELLS is reported",
+           evb_model_check_read(REG_MON_CHARGED, 41) != 0);
+    emit(1, &primary);
+    evb_model_finish();
+    expect("MON_CHARGED is 0 after the drain", read_ok(REG_MON_CHARGED, 0));
+    expect("MON_CHARGED of 1 after the drain is reported",
+           evb_model_check_read(REG_MON_CHARGED, 1) != 0);
+}
+
+/* Class 0 chooses every event, class 1 every third; MON_DEST is 0 */
+static int choice_traffic(int extra_copy, int drop_monitored)
+{
+    int bad = 0;
+    uint32_t id;
+
+    monitor_setup(0, 1, 3);
+    for (id = 20; id < 26; id++) {
+        monitor_event(0, id, 0xF, 0);
+        if (id % 4 == 0) {
+            make_monitored(&out, &primary);
+            bad |= emit(0, drop_monitored ? &primary : &out);
+        } else {
+            make_copy(&copy, &primary);
+            bad |= emit(0, &copy);
+            bad |= emit((int)(id % 4), &primary);
+        }
+    }
+    for (id = 41; id < 47; id++) {
+        monitor_event(1, id, 0xF, 0);
+        bad |= emit((int)(id % 4), &primary);
+        if (id == 42 || (extra_copy && id != 44)) {
+            make_copy(&copy, &primary);
+            bad |= emit(0, &copy);
+        }
+    }
+    return bad;
+}
+
+static void test_monitor_choice(void)
+{
+    int sent_class0 = 0x504;
+    int sent_class1 = 0x524;
+
+    expect("copies and monitored events of N = 1 and N = 3 are allowed", choice_traffic(0, 0) == 0);
+    expect("finish after the chosen events", evb_model_finish() == 0);
+    expect("EVENTS_SENT of class 0 leaves out the copies", stat_is(sent_class0, 6));
+    expect("EVENTS_SENT of class 1 leaves out the copies", stat_is(sent_class1, 6));
+    expect("MON_COPIES of class 0 is 4", stat_is(REG_MON_COPIES, 4));
+    expect("MON_COPIES of class 1 is 1", stat_is(REG_MON_COPIES + MONITOR_STRIDE, 1));
+    expect("MON_SKIPS_QUEUE of class 0 is 0", stat_is(REG_MON_SKIPS_QUEUE, 0));
+    expect("MON_SKIPS_CHARGE of class 0 is 0", stat_is(REG_MON_SKIPS_CHARGE, 0));
+    expect("one skip of class 1 for the queue is allowed", skips_are(1, 1, 0));
+    expect("one skip of class 1 for the charge is allowed", skips_are(1, 0, 1));
+    expect("two skips of class 1 are reported", !skips_are(1, 1, 1));
+    expect("no skip of class 1 is reported", !skips_are(1, 0, 0));
+    expect("a skip of class 0 is reported",
+           evb_model_check_read(REG_MON_SKIPS_CHARGE, 1) != 0);
+    expect("MON_COPIES of class 0 of 5 is reported", evb_model_check_read(REG_MON_COPIES, 5) != 0);
+
+    expect("a primary of N = 1 on MON_DEST without the monitored bit is reported",
+           choice_traffic(0, 1) != 0);
+    choice_traffic(1, 0);
+    expect("more copies than floor(6 / 3) chosen events are reported", evb_model_finish() != 0);
+
+    /* A count at or above a newly loaded prescale chooses the next event */
+    monitor_setup(0, 0, 3);
+    monitor_event(1, 41, 0xF, 0);
+    emit(1, &primary);
+    monitor_event(1, 42, 0xF, 0);
+    emit(2, &primary);
+    write_reg(prescale_reg(1), 2);
+    monitor_event(1, 43, 0xF, 0);
+    emit(3, &primary);
+    make_copy(&copy, &primary);
+    expect("the event after a load below the count is chosen", emit(0, &copy) == 0);
+    monitor_event(1, 45, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a copy of the first event after a choice with N = 2 is reported",
+           evb_model_finish() != 0);
+
+    /* A run start clears the counts */
+    monitor_setup(0, 0, 2);
+    monitor_event(1, 41, 0xF, 0);
+    emit(1, &primary);
+    evb_model_reg_write(0x004, 1, 0xF, 1, cycle++);
+    monitor_event(1, 42, 0xF, 0);
+    emit(2, &primary);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a copy of the first event of a run with N = 2 is reported", evb_model_finish() != 0);
+
+    /* With the prescale 0 a copy is never made */
+    monitor_setup(0, 0, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    expect("a copy of a class with MON_PRESCALE 0 is reported", emit(0, &copy) != 0);
+}
+
+static void test_monitor_copy(void)
+{
+    /* A copy may leave before its primary */
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    make_copy(&copy, &primary);
+    expect("a copy before its primary is allowed", emit(0, &copy) == 0);
+    expect("the primary after its copy is allowed", emit(1, &primary) == 0);
+    expect("the primary sent again is reported", emit(1, &primary) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a copy whose primary never leaves is reported", evb_model_finish() != 0);
+
+    /* The copy fixes the contents of its event */
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 22, 0x7, 0);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    make_fragment(&parts[3], 0, 22, 7, 9, 99);
+    send(3, &parts[3]);
+    {
+        const fragment *list[NUM_PORTS] = {&parts[0], &parts[1], &parts[2], &parts[3]};
+
+        encode_event(&out, 2, 0, 22, 7, list, 0xF, 0, 32);
+    }
+    expect("a primary with more ports than its copy is reported", emit(2, &out) != 0);
+
+    /* A partial event is copied as sent */
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 23, 0x7, 1);
+    expect("the timeout record of the partial event is allowed", forward_record(0, 23, 0x7, 1) == 0);
+    make_copy(&copy, &primary);
+    expect("the copy of a partial event is allowed", emit(0, &copy) == 0);
+    expect("its partial primary is allowed", emit(3, &primary) == 0);
+    expect("finish after a copied partial event", evb_model_finish() == 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 23, 0x7, 1);
+    forward_record(0, 23, 0x7, 1);
+    emit(3, &primary);
+    make_copy(&copy, &primary);
+    beat_of(&copy, 0)[4] = 0;
+    beat_of(&copy, copy.beats - 1)[1] &= ~0x10u;
+    reseal(&copy);
+    expect("a copy that is not partial like its primary is reported", emit(0, &copy) != 0);
+
+    /* Bytes, CRC and header bits of the copy */
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    beat_of(&copy, 2)[1] ^= 0x100;
+    reseal(&copy);
+    expect("a copy with a wrong payload byte is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    beat_of(&copy, copy.beats - 1)[3] = beat_of(&primary, primary.beats - 1)[3];
+    expect("a copy with the CRC of its primary is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    beat_of(&copy, 0)[0] &= ~0x20u;
+    reseal(&copy);
+    expect("a copy without the monitored bit is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    expect("a copy on a destination other than MON_DEST is reported", emit(2, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    beat_of(&copy, 0)[0] ^= 0x3u << 2;
+    reseal(&copy);
+    expect("a copy naming another destination than its primary is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a second copy of one event is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 21, 0xF, 0);
+    beat_of(&primary, 0)[0] |= 0x10u;
+    reseal(&primary);
+    expect("a copy on the destination of its primary is reported", emit(1, &primary) != 0);
+
+    /* Monitored primaries */
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 24, 0xF, 0);
+    make_monitored(&out, &primary);
+    expect("a monitored primary on MON_DEST is allowed", emit(0, &out) == 0);
+    make_copy(&copy, &primary);
+    expect("a copy of an event bound for MON_DEST is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    monitor_event(0, 25, 0xF, 0);
+    make_monitored(&out, &primary);
+    expect("the monitored bit off MON_DEST is reported", emit(1, &out) != 0);
+
+    /* A discarded event is never copied */
+    monitor_setup(0, 1, 0);
+    write_reg(0x200, 0x05);
+    monitor_event(0, 21, 0x7, 0);
+    expect("the discard record is allowed", forward_record(0, 21, 0x7, 0) == 0);
+    make_copy(&copy, &primary);
+    beat_of(&copy, 0)[4] = 0x10;
+    reseal(&copy);
+    expect("a copy of a discarded event is reported", emit(0, &copy) != 0);
+    monitor_setup(0, 1, 0);
+    write_reg(0x200, 0x05);
+    monitor_event(0, 21, 0x7, 0);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a discard record after a copy is reported", forward_record(0, 21, 0x7, 0) != 0);
+}
+
+static void test_monitor_faults(void)
+{
+    event *error_copy = &out;
+
+    /* A corrected data word counts once for each read */
+    restart();
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    {
+        const fragment *list[NUM_PORTS] = {&parts[0], NULL, NULL, NULL};
+
+        encode_event(&primary, 1, 0, 21, 7, list, 0x1, 0, 32);
+    }
+    evb_model_memory_fault(1, 0, 21, 40, 0x4);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("finish after a corrected word in a copied event", evb_model_finish() == 0);
+    expect("ECC_CORRECTED counts the primary and the copy", stat_is(0x580, 2));
+
+    /* A corrected link adds the freeing after both, exact when the copy is last */
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    evb_model_memory_fault(4, 0, 21, 1, 0);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("finish after a corrected link in a copied event", evb_model_finish() == 0);
+    expect("ECC_CORRECTED counts two reads and the freeing", stat_is(0x580, 3));
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    evb_model_memory_fault(4, 0, 21, 1, 0);
+    emit(0, &copy);
+    emit(1, &primary);
+    evb_model_finish();
+    expect("a copy that ended before its primary allows 2 link counts",
+           evb_model_check_read(0x580, 2) == 0);
+    expect("a copy that ended before its primary allows 3 link counts",
+           evb_model_check_read(0x580, 3) == 0);
+    expect("4 link counts are reported", evb_model_check_read(0x580, 4) != 0);
+
+    /* An uncorrectable word shows in each event that read it */
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    evb_model_memory_fault(2, 0, 21, 10, 0x3);
+    *error_copy = primary;
+    beat_of(error_copy, 2 + 10 / 8)[10 % 8] ^= 0x3;
+    beat_of(error_copy, error_copy->beats - 1)[1] |= 0x01;
+    reseal(error_copy);
+    make_copy(&copy, error_copy);
+    expect("a copy of the word as read with data_error is allowed", emit(0, &copy) == 0);
+    expect("a primary without the error it read is reported", emit(1, &primary) != 0);
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    evb_model_memory_fault(2, 0, 21, 10, 0x3);
+    emit(0, &copy);
+    emit(1, error_copy);
+    expect("finish after an uncorrectable word in both reads", evb_model_finish() == 0);
+    expect("ECC_UNCORRECTABLE counts both reads", stat_is(0x584, 2));
+
+    /* A fault after the copy reaches only the primary */
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a fault between the copy and the primary is taken",
+           evb_model_memory_fault(2, 0, 21, 10, 0x3) == 0);
+    expect("the primary shows the error the copy did not meet", emit(1, error_copy) == 0);
+    expect("finish after a fault between the two reads", evb_model_finish() == 0);
+    expect("ECC_UNCORRECTABLE counts the one read", stat_is(0x584, 1));
+
+    /* A broken link met by both reads leaks the cells behind it */
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    evb_model_memory_fault(3, 0, 21, 1, 0x3);
+    *error_copy = primary;
+    beat_of(error_copy, error_copy->beats - 1)[1] |= 0x01;
+    reseal(error_copy);
+    emit(1, error_copy);
+    make_copy(&copy, error_copy);
+    emit(0, &copy);
+    expect("finish after a broken link in a copied event", evb_model_finish() == 0);
+    expect("ECC_UNCORRECTABLE counts two reads and the freeing", stat_is(0x584, 3));
+    expect("LEAKED_CELLS of the cut-off cell is allowed", evb_model_check_read(0x58C, 1) == 0);
+    expect("LEAKED_CELLS of 0 is reported", evb_model_check_read(0x58C, 0) != 0);
+
+    /* A link broken after both reads is met by the freeing alone, if at all */
+    monitor_setup(0, 1, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    emit(1, &primary);
+    make_copy(&copy, &primary);
+    emit(0, &copy);
+    expect("a link fault after both reads is taken", evb_model_memory_fault(3, 0, 21, 1, 0x3) == 0);
+    expect("finish after a link broken for the freeing", evb_model_finish() == 0);
+    expect("LEAKED_CELLS of 0 is allowed", evb_model_check_read(0x58C, 0) == 0);
+    expect("LEAKED_CELLS of the cut-off cell is allowed", evb_model_check_read(0x58C, 1) == 0);
+    expect("ECC_UNCORRECTABLE of 0 or 1 is allowed",
+           evb_model_check_read(0x584, 0) == 0 && evb_model_check_read(0x584, 1) == 0);
+    monitor_setup(0, 0, 0);
+    write_reg(0x204, 0x1);
+    make_fragment(&parts[0], 0, 21, 7, 128, 21);
+    send(0, &parts[0]);
+    emit(1, &primary);
+    expect("a fault after the only send is reported", evb_model_memory_fault(1, 0, 21, 5, 0x1) != 0);
+}
+
 int main(void)
 {
     printf("test_model: start\n");
@@ -1884,6 +2355,10 @@ int main(void)
     test_window_start();
     test_late_accept();
     test_random();
+    test_monitor_registers();
+    test_monitor_choice();
+    test_monitor_copy();
+    test_monitor_faults();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }

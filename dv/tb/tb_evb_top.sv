@@ -134,6 +134,12 @@ module tb_evb_top;
   int emitted_dest[bit [31:0]];
   longint emitted_serial[bit [31:0]];
 
+  // Monitoring copies and monitored primaries, counted apart from the events
+  int copies_out_dest[NumDests];
+  int copies_out_class[NumClasses];
+  int monitored_out_class[NumClasses];
+  bit [31:0] copy_ids[$];
+
   // Figures
   bit latency_enable;
   longint latency_max;
@@ -310,9 +316,10 @@ module tb_evb_top;
       tb_fail($sformatf("%s has %0d beats", where, beats));
       return;
     end
+    // A copy names the destination of its primary and is always monitored
     header = event_words[dest][0];
-    if (header[31:16] != EventMarker || header[15:8] != FormatVersion ||
-        int'(header[3:2]) != dest) begin
+    if (header[31:16] != EventMarker || header[15:8] != FormatVersion || header[7:6] != 2'b00 ||
+        (!header[4] && int'(header[3:2]) != dest) || (header[4] && !header[5])) begin
       tb_fail($sformatf("%s: bad event header word 0x%08h", where, header));
     end
     for (int k = 5; k < 8; k++) begin
@@ -396,18 +403,23 @@ module tb_evb_top;
     bit [31:0] event_id;
     int status;
     longint latency;
+    bit copy;
+    int cls;
 
     beats = event_beats[dest];
     event_id = event_words[dest][1];
+    copy = event_words[dest][0][4];
+    cls = int'(event_words[dest][0][1:0]);
     if (verbose) begin
       note($sformatf(
-           "event 0x%08h on dest %0d: %0d beats, ports %04h of %04h, partial %0b",
+           "event 0x%08h on dest %0d: %0d beats, ports %04h of %04h, partial %0b, copy %0b",
            event_id,
            dest,
            beats,
            event_words[dest][3][15:0],
            event_words[dest][3][31:16],
-           event_words[dest][4][4]
+           event_words[dest][4][4],
+           copy
            ));
     end
     check_event_format(dest, beats);
@@ -419,7 +431,23 @@ module tb_evb_top;
               "model refused event 0x%08h on dest %0d: %s", event_id, dest, evb_model_message()));
     end
 
-    // Count the event and its payload
+    // Count the bytes on the wire, copies included
+    for (int b = 0; b < beats; b++) begin
+      if (event_words[dest][8*b][31:16] == FragHeaderMarker) begin
+        payload_bytes_dest[dest] += 4 * longint'(event_words[dest][8*b+1][28:16]);
+      end
+    end
+
+    // Count a copy apart, because it does not send its event
+    if (copy) begin
+      copies_out_dest[dest]++;
+      copies_out_class[cls]++;
+      copy_ids.push_back(event_id);
+      return;
+    end
+    if (event_words[dest][0][5]) monitored_out_class[cls]++;
+
+    // Count the primary
     events_out++;
     events_out_dest[dest]++;
     if (emitted.exists(event_id)) emitted[event_id]++;
@@ -429,11 +457,6 @@ module tb_evb_top;
     emitted_received[event_id] = event_words[dest][3][15:0];
     emitted_dest[event_id] = dest;
     emitted_serial[event_id] = events_out;
-    for (int b = 0; b < beats; b++) begin
-      if (event_words[dest][8*b][31:16] == FragHeaderMarker) begin
-        payload_bytes_dest[dest] += 4 * longint'(event_words[dest][8*b+1][28:16]);
-      end
-    end
 
     // Latency from the last trailer word in
     if (latency_enable && last_tlast.exists(event_id) && !event_words[dest][4][4]) begin
@@ -444,7 +467,7 @@ module tb_evb_top;
 
     // Window of a forwarded partial event
     if (timeout_check_enable && event_words[dest][4][4]) begin
-      check_timeout_close(event_id, int'(event_words[dest][0][1:0]), event_first[dest], 0);
+      check_timeout_close(event_id, cls, event_first[dest], 0);
     end
   endfunction
 
@@ -1139,6 +1162,11 @@ module tb_evb_top;
     for (int k = 0; k < int'(stats_out_of_order ? NumGlobalStats : NumGlobalStats - 2); k++)
     addresses.push_back(RegGlobalStatBase + ApbAddrW'(4 * k));
     addresses.push_back(OutOfWindowStatistic);
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int k = 0; k < 3; k++)
+      addresses.push_back(RegMonStatBase + ApbAddrW'(MonStatStride * c + 4 * k));
+    end
+    addresses.push_back(RegMonCharged);
     for (int k = 0; k < NumBusyCauses; k++) addresses.push_back(RegBusyTimeBase + ApbAddrW'(4 * k));
     compared = 0;
     foreach (addresses[i]) begin
