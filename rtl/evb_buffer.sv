@@ -62,6 +62,7 @@ module evb_buffer
     dest_index_t dest;
     cell_addr_t  addr;
     logic        chain_end;
+    logic        keep;
     class_t      cls;
   } read_stage_t;
 
@@ -199,6 +200,7 @@ module evb_buffer
             dest: grant_dest[s],
             addr: grant_read[s].addr,
             chain_end: grant_read[s].chain_end,
+            keep: grant_read[s].keep,
             cls: grant_read[s].cls
         };
       end
@@ -257,10 +259,11 @@ module evb_buffer
     );
   end
 
-  // Free each cell the cycle after its read is performed
+  // Free each cell the cycle after its read is performed. A kept cell stays
+  // allocated for the other read of its event.
   always_comb begin
     for (int unsigned s = 0; s < NumReadSlots; s++) begin
-      free_valid_o[s] = wait_q[s].valid;
+      free_valid_o[s] = wait_q[s].valid && !wait_q[s].keep;
       free_o[s]       = '{addr: wait_q[s].addr, held: 1'b0, cls: wait_q[s].cls};
     end
   end
@@ -384,6 +387,11 @@ module evb_buffer
   `EVB_ASSERT(ReadsLeaveReservedBanks, (grant_banks & reserve_banks) == '0)
   `EVB_ASSERT(GrantsWithinReadBanks, (grant_banks & ~read_banks) == '0)
   `EVB_ASSERT(WritesLeaveReadBanks, (alloc_take_o & read_banks) == '0)
+  // Check that a kept read never frees its cell, three cycles after the grant
+  for (genvar s = 0; s < NumReadSlots; s++) begin : gen_keep_check
+    `EVB_ASSERT(KeptReadNeverFrees, grant_valid[s] && grant_read[s].keep |-> ##3 !free_valid_o[s])
+    `EVB_ASSERT(ReadFreesUnlessKept, grant_valid[s] && !grant_read[s].keep |-> ##3 free_valid_o[s])
+  end
   `EVB_ASSERT(ReturnsNeverCollide, (code_valid_q == '1) |-> (code_dest_q[0] != code_dest_q[1]))
 
 `ifndef SYNTHESIS
@@ -409,6 +417,7 @@ module evb_buffer
   `EVB_COVER(TwoReadsTwoWrites, (grant_valid == '1) && ($countones(alloc_take_o) == 2))
   `EVB_COVER(Corrected, ecc_stat_o.corrected != '0)
   `EVB_COVER(Uncorrectable, ecc_stat_o.uncorrectable != '0)
+  `EVB_COVER(KeptRead, (wait_q[0].valid && wait_q[0].keep) || (wait_q[1].valid && wait_q[1].keep))
 
   `EVB_ASSERT_INIT(CellSplitsIntoWords, CodeWords * DataWordW == CellDataW)
 

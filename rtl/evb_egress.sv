@@ -87,12 +87,14 @@ module evb_egress
 
   localparam crc_inputs_t [Crc32Width-1:0] CrcMasks = crc_masks();
 
-  // The header takes every field but the handle and the later status bits
+  // The header takes every field but the handle, the keep bit and the later status bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic beat_t header_beat(event_rec_t rec);
     beat_t beat;
     beat = '0;
-    beat[0*WordW+:WordW] = {EventMarker, FormatVersion, 4'b0, rec.dest, rec.cls};
+    beat[0*WordW+:WordW] = {
+      EventMarker, FormatVersion, 2'b0, rec.monitored, rec.copy, rec.dest, rec.cls
+    };
     beat[1*WordW+:WordW] = rec.event_id;
     beat[2*WordW+:WordW] = WordW'(rec.bcid);
     beat[3*WordW+:WordW] = {MaskWordW'(rec.expected), MaskWordW'(rec.received)};
@@ -106,6 +108,7 @@ module evb_egress
   state_e state_d;
   handle_t handle_q;
   class_t cls_q;
+  logic copy_q;
   logic partial_q;
   port_mask_t remaining_q;
   port_mask_t remaining_d;
@@ -186,6 +189,10 @@ module evb_egress
   egress_done_t finish_q;
   logic finish_error_q;
 
+  // Class credits of kept fragments
+  logic walk_credit_valid;
+  class_credit_t walk_credit;
+
   assign accept = event_valid_i && event_ready_o;
 
   // Take no event while in reset
@@ -231,6 +238,8 @@ module evb_egress
       .start_handle_i     (event_i.handle),
       .start_cls_i        (event_i.cls),
       .start_received_i   (event_i.received),
+      .start_keep_i       (event_i.keep),
+      .start_copy_i       (event_i.copy),
       .desc_rd_valid_o    (desc_rd_valid_o),
       .desc_rd_port_o     (desc_rd_port_o),
       .desc_rd_handle_o   (desc_rd_handle_o),
@@ -251,6 +260,8 @@ module evb_egress
       .cell_data_o        (cell_data),
       .cell_ready_i       (cell_ready),
       .cell_error_o       (cell_error),
+      .credit_valid_o     (walk_credit_valid),
+      .credit_o           (walk_credit),
       .ready_o            (walk_ready),
       .idle_o             (walk_idle)
   );
@@ -386,6 +397,7 @@ module evb_egress
       state_q          <= StHeader;
       handle_q         <= '0;
       cls_q            <= '0;
+      copy_q           <= 1'b0;
       partial_q        <= 1'b0;
       remaining_q      <= '0;
       words_left_q     <= '0;
@@ -407,6 +419,7 @@ module evb_egress
       if (header_take) begin
         handle_q  <= header_rec.handle;
         cls_q     <= header_rec.cls;
+        copy_q    <= header_rec.copy;
         partial_q <= header_rec.status.partial;
         beats_q   <= beat_count_t'(1);
       end else if (load_counted) begin
@@ -470,7 +483,7 @@ module evb_egress
         finish_q <= '{
             handle: handle_q,
             cls: cls_q,
-            copy: 1'b0,
+            copy: copy_q,
             bytes: event_bytes_t'((32'(beats_q) + 1) * BeatBytes)
         };
         finish_error_q <= data_error_q;
@@ -498,15 +511,15 @@ module evb_egress
   assign idle_o = (state_q == StHeader) && queued_empty && walk_idle && !out_valid_q;
   assign stat_o = '{sent: done_valid_q, copy: done_q.copy, cls: done_q.cls, data_error: done_error_q};
 
-  // Keep reads are not built yet
-  assign credit_valid_o = 1'b0;
-  assign credit_o = '0;
+  assign credit_valid_o = walk_credit_valid;
+  assign credit_o = walk_credit;
 
   // Check the handshakes and the framing
   `EVB_ASSERT(EventHeld, event_valid_i && !event_ready_o |=> event_valid_i && $stable(event_i))
   `EVB_ASSERT(BeatHeld, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) && $stable
                         (m_tkeep_o) && $stable(m_tlast_o))
-  `EVB_ASSERT(EventForThisDest, accept |-> event_i.dest == dest_t'(DestIndex))
+  `EVB_ASSERT(EventForThisDest, accept && !event_i.copy |-> event_i.dest == dest_t'(DestIndex))
+  `EVB_ASSERT(CopyIsMonitored, accept && event_i.copy |-> event_i.monitored)
   `EVB_ASSERT(WalkReadyAtStart, accept |-> walk_ready)
   `EVB_ASSERT(QueuedEventFits, queued_push |-> queued_push_ready)
   `EVB_ASSERT(WalkAheadAtTrailer, trailer_load |-> walk_idle || queued_valid || accept)
@@ -516,6 +529,46 @@ module evb_egress
   `EVB_ASSERT(BeatsBounded, beats_q <= beat_count_t'(MaxEventBeats))
   `EVB_ASSERT_KNOWN(ControlKnown, {event_ready_o, m_tvalid_o, m_tlast_o, done_valid_o, idle_o})
   `EVB_ASSERT_KNOWN(DataKnown, m_tvalid_o ? {m_tdata_o, m_tkeep_o} : '0)
+`ifndef SYNTHESIS
+  // Count the kept primaries taken and not yet reported done
+  int unsigned kept_primaries_q;
+  logic kept_header_q;
+  logic kept_finish_q;
+  logic kept_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_header_q <= 1'b0;
+      kept_finish_q <= 1'b0;
+      kept_done_q   <= 1'b0;
+    end else begin
+      if (header_take) begin
+        kept_header_q <= header_rec.keep && !header_rec.copy;
+      end
+      if (trailer_load) begin
+        kept_finish_q <= kept_header_q;
+      end
+      if (trailer_fire) begin
+        kept_done_q <= kept_finish_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_primaries_q <= 0;
+    end else begin
+      kept_primaries_q <= kept_primaries_q + ((accept && event_i.keep && !event_i.copy) ? 1 : 0) -
+          ((done_valid_q && kept_done_q) ? 1 : 0);
+    end
+  end
+
+  `EVB_ASSERT(CreditOnlyForKeptPrimary, credit_valid_o |-> kept_primaries_q != 0)
+`endif
+
+  `EVB_COVER(CopySent, done_valid_o && done_o.copy)
+  `EVB_COVER(KeptPrimaryCredit, credit_valid_o)
+
   `EVB_ASSERT_INIT(BytesFit, (MaxEventBeats + 1) * BeatBytes < (1 << EventBytesW))
   `EVB_ASSERT_INIT(DestInRange, DestIndex < NumDests)
 

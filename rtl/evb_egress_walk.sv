@@ -18,6 +18,8 @@ module evb_egress_walk
     input handle_t    start_handle_i,
     input class_t     start_cls_i,
     input port_mask_t start_received_i,
+    input logic       start_keep_i,
+    input logic       start_copy_i,
 
     // Descriptor reads
     output logic    desc_rd_valid_o,
@@ -49,6 +51,10 @@ module evb_egress_walk
     // Error found in the cell now offered
     output logic cell_error_o,
 
+    // Class credit of a kept fragment
+    output logic          credit_valid_o,
+    output class_credit_t credit_o,
+
     // Status
     output logic ready_o,
     output logic idle_o
@@ -57,7 +63,7 @@ module evb_egress_walk
   localparam int unsigned ChainW = $clog2(NumChains);
   localparam int unsigned CreditW = $clog2(ReturnDepth + 1);
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
-  localparam int unsigned DescEntryW = PortW + $bits(class_t) + $bits(desc_t);
+  localparam int unsigned DescEntryW = PortW + $bits(class_t) + 2 + $bits(desc_t);
   localparam int unsigned FragEntryW = PortW + $bits(desc_t);
   localparam int unsigned ReturnW = CellDataW + 1;
   localparam int unsigned RequestW = $bits(cell_read_t) + ChainW;
@@ -69,6 +75,8 @@ module evb_egress_walk
   typedef struct packed {
     port_t  port;
     class_t cls;
+    logic   keep;
+    logic   credit;
     desc_t  desc;
   } desc_entry_t;
 
@@ -90,6 +98,8 @@ module evb_egress_walk
   // Event state
   handle_t handle_q;
   class_t cls_q;
+  logic keep_q;
+  logic credit_q;
   port_mask_t fetch_mask_q;
   port_mask_t return_mask_q;
   port_t fetch_port;
@@ -99,6 +109,7 @@ module evb_egress_walk
   logic [DescCountW-1:0] desc_pending_q;
   logic [DescCountW-1:0] desc_count;
   logic desc_fire;
+  desc_entry_t desc_in;
   logic desc_push_ready;
   logic desc_valid;
   desc_entry_t desc_head;
@@ -108,6 +119,8 @@ module evb_egress_walk
   // Fragment walk
   logic frag_active_q;
   class_t frag_cls_q;
+  logic frag_keep_q;
+  logic frag_credit_q;
   logic dead_q;
   frag_cells_t cell_index_q;
   frag_cells_t cell_total_q;
@@ -126,7 +139,14 @@ module evb_egress_walk
   logic last_cell;
   logic last_read;
   logic load_frag;
+  logic load_empty_credit;
   logic reads_drained;
+
+  // Class credits of kept fragments
+  logic frag_credit;
+  logic empty_credit;
+  logic credit_out_valid_q;
+  class_credit_t credit_out_q;
 
   // Credits and queues
   logic [CreditW-1:0] credits_q;
@@ -193,6 +213,8 @@ module evb_egress_walk
     if (!rst_ni) begin
       handle_q       <= '0;
       cls_q          <= '0;
+      keep_q         <= 1'b0;
+      credit_q       <= 1'b0;
       fetch_mask_q   <= '0;
       return_mask_q  <= '0;
       desc_pending_q <= '0;
@@ -200,6 +222,8 @@ module evb_egress_walk
       if (start_i) begin
         handle_q      <= start_handle_i;
         cls_q         <= start_cls_i;
+        keep_q        <= start_keep_i;
+        credit_q      <= start_keep_i && !start_copy_i;
         fetch_mask_q  <= start_received_i;
         return_mask_q <= start_received_i;
       end else begin
@@ -215,6 +239,14 @@ module evb_egress_walk
   end
 
   // Hold returned descriptors in port order
+  assign desc_in = '{
+          port: return_port,
+          cls: cls_q,
+          keep: keep_q,
+          credit: credit_q,
+          desc: desc_return_i
+      };
+
   evb_fifo #(
       .Width(DescEntryW),
       .Depth(DescDepth)
@@ -223,7 +255,7 @@ module evb_egress_walk
       .rst_ni      (rst_ni),
       .push_valid_i(desc_return_valid_i),
       .push_ready_o(desc_push_ready),
-      .push_data_i (desc_entry_t'{port: return_port, cls: cls_q, desc: desc_return_i}),
+      .push_data_i (desc_in),
       .pop_valid_o (desc_valid),
       .pop_ready_i (desc_pop),
       .pop_data_o  (desc_head),
@@ -251,10 +283,12 @@ module evb_egress_walk
 
   // A dead fragment may still have reads of other chains in flight whose links would land in the
   // next fragment's chains, so its successor waits for them. After a clean last read the next
-  // fragment loads in the same cycle, since every read still in flight ends its chain.
+  // fragment loads in the same cycle, since every read still in flight ends its chain. An empty
+  // kept fragment credits at its load, so it loads a cycle after a last read that credits too.
   assign reads_drained = request_empty && inflight_empty;
-  assign load_frag = (!frag_active_q || last_read) && desc_valid && frag_push_ready &&
-      (!dead_q || reads_drained);
+  assign load_empty_credit = desc_head.credit && (desc_head.desc.cells == '0);
+  assign load_frag = (!frag_active_q || (last_read && !load_empty_credit)) && desc_valid &&
+      frag_push_ready && (!dead_q || reads_drained);
   assign desc_pop = load_frag;
 
   // The last cell of each chain has no link to follow
@@ -262,7 +296,12 @@ module evb_egress_walk
       ChainCountW'(cell_total_q);
 
   assign request_in = '{
-          read: '{addr: issue_addr, chain_end: issue_chain_end, keep: 1'b0, cls: frag_cls_q},
+          read: '{
+              addr: issue_addr,
+              chain_end: issue_chain_end,
+              keep: frag_keep_q,
+              cls: frag_cls_q
+          },
           chain: issue_chain
       };
 
@@ -270,6 +309,8 @@ module evb_egress_walk
     if (!rst_ni) begin
       frag_active_q  <= 1'b0;
       frag_cls_q     <= '0;
+      frag_keep_q    <= 1'b0;
+      frag_credit_q  <= 1'b0;
       dead_q         <= 1'b0;
       cell_index_q   <= '0;
       cell_total_q   <= '0;
@@ -281,6 +322,8 @@ module evb_egress_walk
       if (load_frag) begin
         frag_active_q <= desc_head.desc.cells != '0;
         frag_cls_q    <= desc_head.cls;
+        frag_keep_q   <= desc_head.keep;
+        frag_credit_q <= desc_head.credit;
         dead_q        <= 1'b0;
         cell_index_q  <= '0;
         cell_total_q  <= desc_head.desc.cells;
@@ -315,6 +358,28 @@ module evb_egress_walk
       end
     end
   end
+
+  // Credit a kept primary fragment once its last cell is read or found unreachable. The credit is
+  // the descriptor's count, reached or not.
+  assign frag_credit  = frag_credit_q && issue_step && last_cell;
+  assign empty_credit = load_frag && load_empty_credit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_out_valid_q <= 1'b0;
+      credit_out_q       <= '0;
+    end else begin
+      credit_out_valid_q <= frag_credit || empty_credit;
+      if (frag_credit) begin
+        credit_out_q <= '{cls: frag_cls_q, cells: cell_total_q};
+      end else if (empty_credit) begin
+        credit_out_q <= '{cls: desc_head.cls, cells: '0};
+      end
+    end
+  end
+
+  assign credit_valid_o = credit_out_valid_q;
+  assign credit_o = credit_out_q;
 
   // Pass each loaded fragment to the framing in order
   evb_fifo #(
@@ -441,7 +506,7 @@ module evb_egress_walk
   assign ready_o = return_mask_q == '0;
   assign idle_o = (fetch_mask_q == '0) && (desc_pending_q == '0) && desc_empty &&
       !frag_active_q && frag_empty && tag_empty && request_empty && inflight_empty &&
-      data_empty && (credits_q == '0);
+      data_empty && (credits_q == '0) && !credit_out_valid_q;
 
   // Check the handshakes and the credit bound
   `EVB_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable
@@ -460,7 +525,34 @@ module evb_egress_walk
   `EVB_ASSERT(
       DescCellsMatchWords,
       desc_valid |-> 32'(desc_head.desc.cells) * CellWords - 32'(desc_head.desc.stored_words) < CellWords)
-  `EVB_ASSERT_KNOWN(ControlKnown, {desc_rd_valid_o, rd_valid_o, frag_valid_o, cell_valid_o, idle_o})
+  `EVB_ASSERT_KNOWN(ControlKnown, {desc_rd_valid_o, rd_valid_o, frag_valid_o, cell_valid_o, idle_o,
+                                   credit_valid_o})
+
+  // Check the keep reads and the class credits
+  `EVB_ASSERT(OneCreditSource, !(frag_credit && empty_credit))
+  `EVB_ASSERT(CreditOnlyKept, frag_credit_q |-> frag_keep_q)
+  `EVB_ASSERT(CreditOnlyPrimary, start_i && start_copy_i |=> !credit_q)
+
+`ifndef SYNTHESIS
+  // Count the kept primary fragments loaded against the credits given
+  int unsigned credits_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_owed_q <= 0;
+    end else begin
+      credits_owed_q <= credits_owed_q + ((load_frag && desc_head.credit) ? 1 : 0) -
+          (credit_valid_o ? 1 : 0);
+    end
+  end
+
+  `EVB_ASSERT(CreditOnlyForOwedFragment, credit_valid_o |-> credits_owed_q != 0)
+  `EVB_ASSERT(CreditsOwedBounded, credits_owed_q <= 2)
+  `EVB_ASSERT(NoCreditOwedWhenIdle, idle_o |-> credits_owed_q == 0)
+`endif
+
+  `EVB_COVER(KeptFragmentCreditedAfterEarlyEnd, frag_credit && issue_zero)
+  `EVB_COVER(EmptyKeptFragmentCredited, empty_credit)
   `EVB_ASSERT_INIT(ReturnDepthFitsChains, ReturnDepth >= NumChains)
 
 endmodule

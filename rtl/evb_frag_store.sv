@@ -64,14 +64,26 @@ module evb_frag_store
   logic       [    NumReaders-1:0] reader_return_valid;
   desc_t      [    NumReaders-1:0] reader_return;
 
+  // Walk jobs of the two sources
+  logic                            table_valid;
+  walk_job_t                       table_job;
+  logic                            table_take;
+  logic                            table_empty;
+  logic       [     JobCountW-1:0] table_count_unused;
+  logic                            table_full_unused;
+  logic                            release_valid;
+  walk_job_t                       release_job;
+  logic                            release_take;
+  logic                            release_empty;
+  logic       [     JobCountW-1:0] release_count_unused;
+  logic                            release_full_unused;
+  logic                            prefer_release_q;
+  logic                            pick_release;
+
   // Walker
   logic                            job_valid;
   walk_job_t                       job;
-  handle_t                         walk_done_handle;
   logic                            job_ready;
-  logic                            job_empty;
-  logic       [     JobCountW-1:0] job_count_unused;
-  logic                            job_full_unused;
   logic                            walker_desc_valid;
   port_t                           walker_desc_port;
   handle_t                         walker_desc_handle;
@@ -141,7 +153,7 @@ module evb_frag_store
       .empty_o        (links_empty)
   );
 
-  // Walk jobs
+  // Queue the discard jobs of the event table
   evb_fifo #(
       .Width(JobW),
       .Depth(JobDepth)
@@ -151,13 +163,46 @@ module evb_frag_store
       .push_valid_i(walk_valid_i),
       .push_ready_o(walk_ready_o),
       .push_data_i (walk_i),
-      .pop_valid_o (job_valid),
-      .pop_ready_i (job_ready),
-      .pop_data_o  (job),
-      .count_o     (job_count_unused),
-      .full_o      (job_full_unused),
-      .empty_o     (job_empty)
+      .pop_valid_o (table_valid),
+      .pop_ready_i (table_take),
+      .pop_data_o  (table_job),
+      .count_o     (table_count_unused),
+      .full_o      (table_full_unused),
+      .empty_o     (table_empty)
   );
+
+  // Queue the release walks of held events
+  evb_fifo #(
+      .Width(JobW),
+      .Depth(JobDepth)
+  ) u_release_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(release_walk_valid_i),
+      .push_ready_o(release_walk_ready_o),
+      .push_data_i (release_walk_i),
+      .pop_valid_o (release_valid),
+      .pop_ready_i (release_take),
+      .pop_data_o  (release_job),
+      .count_o     (release_count_unused),
+      .full_o      (release_full_unused),
+      .empty_o     (release_empty)
+  );
+
+  // Alternate between the two queues while both wait
+  assign pick_release = release_valid && (!table_valid || prefer_release_q);
+  assign job_valid = table_valid || release_valid;
+  assign job = pick_release ? release_job : table_job;
+  assign table_take = job_ready && table_valid && !pick_release;
+  assign release_take = job_ready && pick_release;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_release_q <= 1'b0;
+    end else if (table_take || release_take) begin
+      prefer_release_q <= table_take;
+    end
+  end
 
   evb_walker u_walker (
       .clk_i            (clk_i),
@@ -181,24 +226,28 @@ module evb_frag_store
       .free_valid_o     (free_valid_o),
       .free_o           (free_o),
       .done_valid_o     (walk_done_valid_o),
-      .done_handle_o    (walk_done_handle),
+      .done_o           (walk_done_o),
       .ecc_stat_o       (ecc_stat_o),
       .idle_o           (walker_idle)
   );
 
-  assign idle_o = job_empty && walker_idle && links_empty;
-
-  // Release walks are not built yet
-  assign release_walk_ready_o = 1'b0;
-  assign walk_done_o = '{handle: walk_done_handle, held: 1'b0, unreached: '0};
+  assign idle_o = table_empty && release_empty && walker_idle && links_empty;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic release_unused;
-  assign release_unused = ^{release_walk_valid_i, release_walk_i};
+  logic counts_unused;
+  assign counts_unused = ^{table_count_unused, table_full_unused, release_count_unused,
+                           release_full_unused};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Check the walk job handshake
+  // Check the walk job handshakes and the job sources
   `EVB_ASSERT(WalkJobHeld, walk_valid_i && !walk_ready_o |=> walk_valid_i && $stable(walk_i))
+  `EVB_ASSERT(ReleaseJobHeld, release_walk_valid_i && !release_walk_ready_o |=>
+                              release_walk_valid_i && $stable(release_walk_i))
+  `EVB_ASSERT(OneJobTaken, !(table_take && release_take))
+  `EVB_ASSERT(TableTurnAfterRelease, release_take && table_valid |=> table_valid && !pick_release)
+  `EVB_ASSERT(ReleaseTurnAfterTable, table_take && release_valid |=> release_valid && pick_release)
+  `EVB_COVER(BothJobSourcesWaiting, table_valid && release_valid)
+  `EVB_COVER(ReleaseTakenWhileTableWaits, release_take && table_valid)
   `EVB_ASSERT_KNOWN(ControlKnown, {desc_wr_ready_o, desc_rd_ready_o, desc_return_valid_o,
                                    link_wr_ready_o, link_block_o, walk_ready_o, walk_done_valid_o,
                                    free_valid_o, idle_o})

@@ -36,7 +36,7 @@ module evb_walker
     output logic       [NumWalkerFrees-1:0] free_valid_o,
     output cell_free_t [NumWalkerFrees-1:0] free_o,
     output logic                            done_valid_o,
-    output handle_t                         done_handle_o,
+    output walk_done_t                      done_o,
 
     // Status
     output ecc_stat_t ecc_stat_o,
@@ -78,7 +78,13 @@ module evb_walker
   logic                         load;
   logic                         job_done;
   logic                         done_valid_q;
-  handle_t                      done_handle_q;
+  walk_done_t                   done_q;
+
+  // Cells past uncorrectable links
+  frag_cells_t  [ NumSlots-1:0] lost_d;
+  frag_cells_t  [ NumSlots-1:0] lost_q;
+  cell_count_t                  unreached_d;
+  cell_count_t                  unreached_q;
 
   // Chains
   chain_state_e [NumChains-1:0] chain_state_d;
@@ -346,6 +352,20 @@ module evb_walker
 
   assign job_ready_o = !job_active_q;
 
+  // Count the cells left in each abandoned chain. The count of a slot is
+  // registered before it is added, so the sum stays one add per cycle.
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      lost_d[s] = '0;
+      if (pipe_valid_q[ResultLatency-1][s] && rd_i[s].uncorrectable &&
+          abandon[pipe_chain_q[ResultLatency-1][s]]) begin
+        lost_d[s] = chain_left_q[pipe_chain_q[ResultLatency-1][s]];
+      end
+    end
+  end
+
+  assign unreached_d = unreached_q + cell_count_t'(lost_q[0]) + cell_count_t'(lost_q[1]);
+
   // Block the bank of a stuck chain once the walker has waited too long
   always_comb begin
     stall_d        = '0;
@@ -377,7 +397,9 @@ module evb_walker
       free_valid_q    <= '0;
       free_q          <= '0;
       done_valid_q    <= 1'b0;
-      done_handle_q   <= '0;
+      done_q          <= '0;
+      lost_q          <= '0;
+      unreached_q     <= '0;
       stall_q         <= '0;
       walker_block_q  <= '0;
       walker_clear_q  <= '0;
@@ -396,15 +418,19 @@ module evb_walker
       chain_cell_q    <= chain_cell_d;
       chain_left_q    <= chain_left_d;
       done_valid_q    <= job_done;
-      done_handle_q   <= job_q.handle;
-      stall_q         <= stall_d;
-      walker_block_q  <= walker_block_d;
-      walker_clear_q  <= walker_block_q;
+      lost_q          <= lost_d;
+      unreached_q     <= job_done ? '0 : unreached_d;
+      if (job_done) begin
+        done_q <= '{handle: job_q.handle, held: job_q.held, unreached: unreached_d};
+      end
+      stall_q        <= stall_d;
+      walker_block_q <= walker_block_d;
+      walker_clear_q <= walker_block_q;
       for (int unsigned s = 0; s < NumSlots; s++) begin
         free_valid_q[s]    <= pick_valid[s];
         free_q[s].addr     <= current[pick[s]];
         free_q[s].cls      <= job_q.cls;
-        free_q[s].held     <= 1'b0;
+        free_q[s].held     <= job_q.held;
         pipe_valid_q[0][s] <= rd_valid_o[s];
         pipe_chain_q[0][s] <= pick[s];
       end
@@ -440,7 +466,7 @@ module evb_walker
   assign free_valid_o   = free_valid_q;
   assign free_o         = free_q;
   assign done_valid_o   = done_valid_q;
-  assign done_handle_o  = done_handle_q;
+  assign done_o         = done_q;
   assign idle_o         = !job_active_q;
 
   // Check the descriptor handshake
@@ -467,6 +493,31 @@ module evb_walker
   end
   `EVB_ASSERT(LoadOnlyWhenChainsEmpty, load |-> issued == '0)
   `EVB_ASSERT(DoneOncePerJob, done_valid_o |-> !$past(done_valid_o))
+
+  // Check the release walks
+  `EVB_ASSERT(HeldFreesOnlyInHeldJob, (free_valid_o != '0) && (free_o[0].held || free_o[1].held)
+                                      |-> $past(job_active_q && job_q.held))
+  `EVB_ASSERT(FreesShareHeld, &free_valid_o |-> free_o[0].held == free_o[1].held)
+  `EVB_ASSERT(LostOnlyOnAbandon, (lost_d != '0) |-> (abandon != '0))
+  `EVB_ASSERT(NothingLostAtDone, job_done |-> lost_d == '0)
+
+`ifndef SYNTHESIS
+  // Total the cells of the job's descriptors
+  int unsigned job_cells_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_cells_q <= 0;
+    end else if (done_valid_q) begin
+      job_cells_q <= 0;
+    end else if (load) begin
+      job_cells_q <= job_cells_q + int'(desc_buffer_q.cells);
+    end
+  end
+
+  `EVB_ASSERT(UnreachedWithinJobCells, done_valid_o |-> int'(done_o.unreached) <= job_cells_q)
+`endif
+
   `EVB_ASSERT_KNOWN(ControlKnown, {job_active_q, desc_req_valid_o, rd_valid_o, free_valid_o,
                                    done_valid_o, walker_block_o})
 
@@ -474,6 +525,8 @@ module evb_walker
   `EVB_COVER(ChainAbandoned, abandon != '0)
   `EVB_COVER(BankBlockedForWalker, walker_block_o != '0)
   `EVB_COVER(TwoFreesInOneCycle, &free_valid_o)
+  `EVB_COVER(ReleaseWalkBrokenChain, job_active_q && job_q.held && (abandon != '0))
+  `EVB_COVER(TwoChainsAbandoned, $countones(abandon) == 2)
 
   `EVB_ASSERT_INIT(PatiencePowerOfTwo, Patience >= 2 && (Patience & (Patience - 1)) == 0)
 

@@ -35,6 +35,7 @@ module tb_evb_buffer;
     cell_addr_t next;
     bit         link_unc;
     bit         chain_end;
+    bit         keep;
     inject_e    inject;
     int         inject_word;
     int         issue_cycle;
@@ -144,6 +145,8 @@ module tb_evb_buffer;
   int inject_pct;
   int block_pct;
   int unc_pct;
+  int keep_pct;
+  int kept_reads;
 
   // Results
   int errors;
@@ -439,6 +442,11 @@ module tb_evb_buffer;
           end
           reads_done++;
           bank_reads[bank_of(x.addr)]++;
+          if (x.keep) begin
+            kept_reads++;
+            expect_true(ref_alloc.exists(x.addr), $sformatf("kept cell %0d was freed", x.addr));
+            readable.push_back(x.addr);
+          end
         end
       end
     end
@@ -468,6 +476,7 @@ module tb_evb_buffer;
           end
         end
         expect_true(found >= 0, $sformatf("unexpected free of cell %0d", addr));
+        expect_true(!buf_free[s].held, $sformatf("free of read cell %0d marked held", addr));
         if (found >= 0) begin
           free_q.delete(found);
           expect_true(ref_alloc.exists(addr), $sformatf("free of unallocated cell %0d", addr));
@@ -550,6 +559,7 @@ module tb_evb_buffer;
           rd_valid[e] = 1'b1;
           rd[e].addr = cell_addr_t'(addr);
           rd[e].chain_end = ($urandom_range(3) == 0);
+          rd[e].keep = ($urandom_range(99) < keep_pct);
           rd[e].cls = class_t'($urandom);
         end
       end
@@ -657,6 +667,7 @@ module tb_evb_buffer;
         x.next = link_of(addr);
         x.link_unc = ($urandom_range(99) < unc_pct);
         x.chain_end = rd[e].chain_end;
+        x.keep = rd[e].keep;
         x.inject = InjectNone;
         x.inject_word = 0;
         x.issue_cycle = now;
@@ -671,7 +682,11 @@ module tb_evb_buffer;
         issue_q.push_back('{due: now + 1, addr: rd[e].addr,
                           value: '{next: x.next, corrected: 1'b0, uncorrectable: x.link_unc}});
         exp_q[e].push_back(x);
-        free_q.push_back('{due: now + FreeWindow, addr: addr, cls: rd[e].cls});
+
+        // A kept cell is not freed and can be read again once it has returned
+        if (!x.keep) begin
+          free_q.push_back('{due: now + FreeWindow, addr: addr, cls: rd[e].cls});
+        end
       end
       expect_true(!rd_ready[e] || rd_valid[e], "read ready without valid");
     end
@@ -761,6 +776,7 @@ module tb_evb_buffer;
     inject_pct = 0;
     block_pct = 0;
     unc_pct = 0;
+    keep_pct = 0;
   endtask
 
   task automatic wait_cycles(int count);
@@ -1399,6 +1415,36 @@ module tb_evb_buffer;
     check_counts("one_port, drained");
   endtask
 
+  // Kept reads beside freeing reads, with errors, then every cell freed by a last read
+  task automatic test_keep(int cycles);
+    int kept_before;
+    $display("[%0d] keep: %0d cycles with two reads in five kept", cycle, cycles);
+    kept_before = kept_reads;
+    for (int k = 0; k < cycles / 1000; k++) begin
+      write_pct = (ref_alloc.num() > NumCells * 3 / 4) ? 10 : 50;
+      read_pct = 70;
+      read_bank = -1;
+      walk_pct = 10;
+      walk_skip_bank = -1;
+      block_pct = 5;
+      inject_pct = 10;
+      unc_pct = 10;
+      keep_pct = 40;
+      wait_cycles(1000);
+      $display("[%0d] keep: %0d reads, %0d kept, %0d allocated", cycle, reads_done, kept_reads,
+               ref_alloc.num());
+    end
+
+    // Every cell read with the keep bit must still be allocated
+    settle();
+    check_counts("keep, settled");
+    expect_true(kept_reads - kept_before > cycles / 10, "too few kept reads");
+    expect_true(corrected_seen == corrected_expected, "corrected count");
+    expect_true(uncorrectable_seen == uncorrectable_expected, "uncorrectable count");
+    drain();
+    check_counts("keep, drained");
+  endtask
+
   // Count invariant under heavy frees, checked at many settled points
   task automatic test_invariant();
     for (int k = 0; k < 10; k++) begin
@@ -1444,6 +1490,7 @@ module tb_evb_buffer;
     uncorrectable_seen = 0;
     leak_pulses = 0;
     two_frees_one_bank = 0;
+    kept_reads = 0;
     return_latency_max = 0;
     push_depth_max = 0;
     quiet_knobs();
@@ -1471,6 +1518,7 @@ module tb_evb_buffer;
       "leak": test_leak();
       "invariant": test_invariant();
       "one_port": test_one_port();
+      "keep": test_keep(8000);
       default: fail({"unknown test ", test_name});
     endcase
 

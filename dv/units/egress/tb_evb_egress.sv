@@ -22,8 +22,15 @@ module tb_evb_egress;
   typedef struct {
     cell_addr_t addr;
     logic       chain_end;
+    logic       keep;
     class_t     cls;
   } read_rec_t;
+
+  typedef struct {
+    class_credit_t credit;
+    int            event_index;
+    bit            cut;
+  } credit_rec_t;
 
   typedef struct {
     longint unsigned due;
@@ -68,6 +75,8 @@ module tb_evb_egress;
   egress_done_t done;
   logic idle;
   egress_stat_t stat;
+  logic credit_valid;
+  class_credit_t credit;
 
   // Test settings
   int seed;
@@ -85,6 +94,7 @@ module tb_evb_egress;
   int max_extra_delay;
   int data_error_pct;
   int link_error_pct;
+  int monitor_pct;
 
   // Models of the buffer and the descriptor store
   cell_data_t cell_mem[int];
@@ -104,6 +114,8 @@ module tb_evb_egress;
   beat_rec_t expected_beats[$];
   egress_done_t expected_done[$];
   bit expected_data_error[$];
+  credit_rec_t expected_credits[$];
+  int events_made;
   return_rec_t pending_returns[$];
   desc_due_t pending_descs[$];
   longint unsigned last_return_due;
@@ -126,6 +138,10 @@ module tb_evb_egress;
   int zero_cells;
   int dead_fragments;
   int error_events;
+  int copies_made;
+  int kept_events;
+  int credits_seen;
+  int credits_after_cut;
 
   // Idle output cycles while an event is taken and the output is ready
   int work_events;
@@ -164,7 +180,9 @@ module tb_evb_egress;
       .done_valid_o       (done_valid),
       .done_o             (done),
       .idle_o             (idle),
-      .stat_o             (stat)
+      .stat_o             (stat),
+      .credit_valid_o     (credit_valid),
+      .credit_o           (credit)
   );
 
   initial begin
@@ -265,6 +283,21 @@ module tb_evb_egress;
     ev.status = '0;
     ev.status.partial = (ev.expected != ev.received) && chance(50);
 
+    // A copy carries its primary's destination, any of the four. A monitored primary stays here.
+    ev.copy = 1'b0;
+    ev.monitored = 1'b0;
+    ev.keep = 1'b0;
+    if (chance(monitor_pct)) begin
+      ev.monitored = 1'b1;
+      ev.copy = chance(60);
+      ev.keep = chance(70);
+      if (ev.copy) begin
+        ev.dest = dest_t'($urandom);
+      end
+    end
+    if (ev.copy) copies_made++;
+    if (ev.keep && !ev.copy) kept_events++;
+
     crc = 0;
     beats = 0;
     data_error = 0;
@@ -274,7 +307,7 @@ module tb_evb_egress;
 
     // Event header
     beat = '0;
-    beat[31:0] = {EventMarker, FormatVersion, 4'b0, ev.dest, ev.cls};
+    beat[31:0] = {EventMarker, FormatVersion, 2'b0, ev.monitored, ev.copy, ev.dest, ev.cls};
     beat[63:32] = ev.event_id;
     beat[95:64] = 32'(ev.bcid);
     beat[127:96] = {16'(ev.expected), 16'(ev.received)};
@@ -328,6 +361,16 @@ module tb_evb_egress;
       end
       desc_mem[{ev.handle, port_t'(p)}] = desc;
 
+      // A kept primary returns the descriptor's whole count to its class, reached or not
+      if (ev.keep && !ev.copy) begin
+        credit_rec_t credit_rec;
+        credit_rec.credit.cls = ev.cls;
+        credit_rec.credit.cells = frag_cells_t'(cells);
+        credit_rec.event_index = events_made;
+        credit_rec.cut = 1'b0;
+        expected_credits.push_back(credit_rec);
+      end
+
       // A broken link leaves the rest of the fragment unreachable
       dead_from = cells;
       for (int unsigned k = 0; k < cells; k++) begin
@@ -338,11 +381,15 @@ module tb_evb_egress;
       if (dead_from < int'(cells)) begin
         dead_fragments++;
         zero_cells += cells - dead_from;
+        if (ev.keep && !ev.copy) begin
+          expected_credits[$].cut = 1'b1;
+        end
       end
       for (int k = 0; k < dead_from; k++) begin
         read_rec_t rec;
         rec.addr = addrs[k];
         rec.chain_end = (k + NumChains >= cells);
+        rec.keep = ev.keep;
         rec.cls = ev.cls;
         expected_reads.push_back(rec);
         if (data_error_mem[addrs[k]] || (link_error_mem[addrs[k]] && !rec.chain_end)) begin
@@ -399,6 +446,7 @@ module tb_evb_egress;
 
     done_rec.handle = ev.handle;
     done_rec.cls = ev.cls;
+    done_rec.copy = ev.copy;
     done_rec.bytes = event_bytes_t'((beats + 1) * BeatBytes);
     expected_done.push_back(done_rec);
     expected_data_error.push_back(data_error);
@@ -406,6 +454,7 @@ module tb_evb_egress;
       error_events++;
     end
     event_cell_counts.push_back(event_cells.size() - cells_before);
+    events_made++;
     return ev;
   endfunction
 
@@ -485,14 +534,17 @@ module tb_evb_egress;
         end else begin
           read_rec_t exp;
           exp = expected_reads.pop_front();
-          if (rd.addr !== exp.addr || rd.chain_end !== exp.chain_end || rd.cls !== exp.cls) begin
+          if (rd.addr !== exp.addr || rd.chain_end !== exp.chain_end || rd.cls !== exp.cls ||
+              rd.keep !== exp.keep) begin
             fail($sformatf(
-                 "cell read %h end %b cls %0d, expected %h end %b",
+                 "cell read %h end %b keep %b cls %0d, expected %h end %b keep %b",
                  rd.addr,
                  rd.chain_end,
+                 rd.keep,
                  rd.cls,
                  exp.addr,
-                 exp.chain_end
+                 exp.chain_end,
+                 exp.keep
                  ));
           end
         end
@@ -576,6 +628,26 @@ module tb_evb_egress;
       end
       m_tready <= rate_mode || chance(tready_pct);
 
+      // Class credits, in fragment order and before their event is done
+      if (credit_valid) begin
+        credits_seen++;
+        if (expected_credits.size() == 0) begin
+          fail($sformatf("credit %p with none expected", credit));
+        end else begin
+          credit_rec_t exp;
+          exp = expected_credits.pop_front();
+          if (credit !== exp.credit) begin
+            fail($sformatf("credit %p, expected %p", credit, exp.credit));
+          end
+          if (exp.event_index < events_done) begin
+            fail($sformatf("credit of event %0d after its done", exp.event_index));
+          end
+          if (exp.cut) begin
+            credits_after_cut++;
+          end
+        end
+      end
+
       // Completion
       if (done_valid) begin
         egress_done_t exp;
@@ -588,7 +660,8 @@ module tb_evb_egress;
           if (done !== exp) begin
             fail($sformatf("done %p, expected %p", done, exp));
           end
-          if (!stat.sent || stat.cls !== exp.cls || stat.data_error !== exp_error) begin
+          if (!stat.sent || stat.cls !== exp.cls || stat.copy !== exp.copy ||
+              stat.data_error !== exp_error) begin
             fail($sformatf("statistics %p", stat));
           end
         end
@@ -628,6 +701,7 @@ module tb_evb_egress;
     if (!$value$plusargs("delay=%d", max_extra_delay)) max_extra_delay = 6;
     if (!$value$plusargs("data_errors=%d", data_error_pct)) data_error_pct = 0;
     if (!$value$plusargs("link_errors=%d", link_error_pct)) link_error_pct = 0;
+    if (!$value$plusargs("monitor=%d", monitor_pct)) monitor_pct = 0;
     if (rate_mode && !ahead) num_events = 1;
     reset_event   = $test$plusargs("reset") ? num_events / 2 : -1;
     reset_pending = 0;
@@ -650,6 +724,11 @@ module tb_evb_egress;
     zero_cells = 0;
     dead_fragments = 0;
     error_events = 0;
+    copies_made = 0;
+    kept_events = 0;
+    credits_seen = 0;
+    credits_after_cut = 0;
+    events_made = 0;
     work_events = 0;
     empty_run = 0;
     startup = 0;
@@ -718,6 +797,7 @@ module tb_evb_egress;
         expected_beats = {};
         expected_done = {};
         expected_data_error = {};
+        expected_credits = {};
         pending_returns = {};
         pending_descs = {};
         free_event_cells(1);
@@ -750,6 +830,19 @@ module tb_evb_egress;
     if (expected_beats.size() != 0) fail($sformatf("%0d beats missing", expected_beats.size()));
     if (expected_reads.size() != 0) fail($sformatf("%0d reads missing", expected_reads.size()));
     if (expected_done.size() != 0) fail("done missing");
+    if (expected_credits.size() != 0) begin
+      fail($sformatf("%0d credits missing", expected_credits.size()));
+    end
+    if (monitor_pct != 0) begin
+      $display("tb_evb_egress: %0d copies, %0d kept primaries, %0d credits, %0d after a cut",
+               copies_made, kept_events, credits_seen, credits_after_cut);
+      if (copies_made == 0 || kept_events == 0 || credits_seen == 0) begin
+        fail("the run made no copy, no kept primary or no credit");
+      end
+      if (link_error_pct != 0 && credits_after_cut == 0) begin
+        fail("no kept fragment was credited after a broken link");
+      end
+    end
     if (!idle) fail("egress not idle at the end");
     $display("tb_evb_egress: %0d header beats offered in the cycle after their event was taken",
              headers_timed);

@@ -20,6 +20,11 @@ module tb_evb_frag_store;
     class_t cls;
     int pending;
     bit hold;
+    bit release_walk;
+    int unreached;
+    int bypassed;
+    int frag_start[$];
+    int frag_count[$];
     int cells[$];
     bit expect_free[int];
     bit freed[int];
@@ -76,8 +81,11 @@ module tb_evb_frag_store;
   logic                              walk_valid;
   walk_job_t                         walk;
   logic                              walk_ready;
+  logic                              release_valid;
+  walk_job_t                         release_job;
+  logic                              release_ready;
   logic                              walk_done_valid;
-  handle_t                           walk_done_handle;
+  walk_done_t                        walk_done;
   logic         [NumWalkerFrees-1:0] free_valid;
   cell_free_t   [NumWalkerFrees-1:0] free;
   logic                              idle;
@@ -107,6 +115,8 @@ module tb_evb_frag_store;
   link_expect_t                      link_expect          [         $];
   Job                                jobs                 [int];
   Job                                submit_queue         [         $];
+  Job                                release_queue        [         $];
+  Job                                walking;
   Job                                inflight             [         $];
   int                                cell_owner           [int];
   int                                next_job_id;
@@ -115,6 +125,7 @@ module tb_evb_frag_store;
   bit                                handle_busy          [NumHandles];
   bit                                desc_rd_taken        [  NumDests];
   bit                                walk_taken;
+  bit                                release_taken;
 
   // Buffer model settings
   int                                random_read_rate;
@@ -143,6 +154,11 @@ module tb_evb_frag_store;
   int                                uncorrectable_seen;
   int                                walker_corrected;
   int                                walker_uncorrectable;
+  int                                held_frees;
+  int                                release_jobs_done;
+  int                                unreached_total;
+  int                                bypassed_max;
+  int                                both_waiting;
   bank_mask_t                        buffer_banks_history [longint];
 
   evb_frag_store dut (
@@ -168,8 +184,11 @@ module tb_evb_frag_store;
       .walk_valid_i       (walk_valid),
       .walk_i             (walk),
       .walk_ready_o       (walk_ready),
+      .release_walk_valid_i(release_valid),
+      .release_walk_i     (release_job),
+      .release_walk_ready_o(release_ready),
       .walk_done_valid_o  (walk_done_valid),
-      .walk_done_handle_o (walk_done_handle),
+      .walk_done_o        (walk_done),
       .free_valid_o       (free_valid),
       .free_o             (free),
       .idle_o             (idle),
@@ -270,6 +289,8 @@ module tb_evb_frag_store;
       queue_link(port, cells[k-NumChains], cells[k], job.id);
       job.pending++;
     end
+    job.frag_start.push_back(job.cells.size());
+    job.frag_count.push_back(count);
     desc = random_desc();
     desc.cells = frag_cells_t'(count);
     for (int j = 0; j < NumChains && j < count; j++) begin
@@ -307,6 +328,9 @@ module tb_evb_frag_store;
     job.mask = mask;
     job.cls = class_t'($urandom);
     job.hold = hold;
+    job.release_walk = 1'b0;
+    job.unreached = 0;
+    job.bypassed = 0;
     jobs[job.id] = job;
     for (int p = 0; p < NumPorts; p++) begin
       if (mask[p]) begin
@@ -495,10 +519,25 @@ module tb_evb_frag_store;
           fail($sformatf("walker freed cell %h that no job owns", cell_id));
         end else begin
           Job job;
+          bit taken;
           job = jobs[cell_owner[cell_id]];
-          if (inflight.size() == 0 || job != inflight[0]) begin
+
+          // The walker finishes one job before it frees a cell of the next
+          if (walking == null) begin
+            walking = job;
+          end
+          taken = 1'b0;
+          foreach (inflight[k]) begin
+            taken |= inflight[k] == job;
+          end
+          if (job != walking || !taken) begin
             fail($sformatf("walker freed cell %h of job %0d out of turn", cell_id, job.id));
           end
+          if (free[s].held !== job.release_walk) begin
+            fail($sformatf("walker freed cell %h of job %0d with held %b", cell_id, job.id,
+                           free[s].held));
+          end
+          held_frees += int'(free[s].held);
           if (!job.expect_free.exists(cell_id)) begin
             fail($sformatf("walker freed cell %h after a broken link", cell_id));
           end
@@ -524,21 +563,59 @@ module tb_evb_frag_store;
       walker_uncorrectable += int'(ecc_stat.uncorrectable[s]);
     end
 
-    // Walk jobs taken and finished
+    // Walk jobs taken from both sources and finished
+    if (dut.table_valid && dut.release_valid) begin
+      both_waiting++;
+    end
     if (walk_valid && walk_ready) begin
       inflight.push_back(submit_queue.pop_front());
       walk_taken = 1'b1;
     end
+    if (release_valid && release_ready) begin
+      inflight.push_back(release_queue.pop_front());
+      release_taken = 1'b1;
+    end
     if (walk_done_valid) begin
+      int found;
       checks++;
-      if (inflight.size() == 0) begin
-        fail("walk done without a job");
+      found = -1;
+      foreach (inflight[k]) begin
+        if (inflight[k].handle == walk_done.handle) begin
+          found = k;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("walk done for handle %0d, which no job in flight has", walk_done.handle));
       end else begin
         Job job;
-        job = inflight.pop_front();
-        if (walk_done_handle != job.handle) begin
-          fail($sformatf("walk done for handle %0d, expected %0d", walk_done_handle, job.handle));
+        job = inflight[found];
+        inflight.delete(found);
+        if (walking != null && walking != job) begin
+          fail($sformatf("walk of job %0d done while job %0d was freeing", job.id, walking.id));
         end
+        walking = null;
+        if (walk_done.held !== job.release_walk || int'(walk_done.unreached) != job.unreached) begin
+          fail($sformatf("job %0d done with held %b unreached %0d, expected %b and %0d", job.id,
+                         walk_done.held, walk_done.unreached, job.release_walk, job.unreached));
+        end
+
+        // A job waits behind at most two jobs of the other source
+        if (job.bypassed > bypassed_max) begin
+          bypassed_max = job.bypassed;
+        end
+        if (job.bypassed > 2) begin
+          fail($sformatf("job %0d waited while %0d jobs of the other source were walked", job.id,
+                         job.bypassed));
+        end
+        foreach (inflight[k]) begin
+          if (inflight[k].release_walk != job.release_walk) begin
+            inflight[k].bypassed++;
+          end
+        end
+        if (job.release_walk) begin
+          release_jobs_done++;
+        end
+        unreached_total += job.unreached;
         foreach (job.expect_free[cell_id]) begin
           if (!job.freed.exists(cell_id)) begin
             fail($sformatf("job %0d finished without freeing cell %h", job.id, cell_id));
@@ -684,6 +761,18 @@ module tb_evb_frag_store;
         walk.handle = submit_queue[0].handle;
         walk.ports = submit_queue[0].mask;
         walk.cls = submit_queue[0].cls;
+        walk.held = 1'b0;
+      end
+    end
+    if (!release_valid || release_taken) begin
+      release_valid = 1'b0;
+      release_taken = 1'b0;
+      if (release_queue.size() > 0 && release_queue[0].pending == 0 && !release_queue[0].hold) begin
+        release_valid = 1'b1;
+        release_job.handle = release_queue[0].handle;
+        release_job.ports = release_queue[0].mask;
+        release_job.cls = release_queue[0].cls;
+        release_job.held = 1'b1;
       end
     end
   endfunction
@@ -794,7 +883,7 @@ module tb_evb_frag_store;
         busy |= desc_rd_queue[d].size() > 0 || desc_rd_valid[d] || desc_expect[d].size() > 0;
       end
       busy |= directed_reads.size() > 0 || directed_due > 0;
-      busy |= submit_queue.size() > 0 || inflight.size() > 0;
+      busy |= submit_queue.size() > 0 || release_queue.size() > 0 || inflight.size() > 0;
       if (!busy) begin
         break;
       end
@@ -861,6 +950,7 @@ module tb_evb_frag_store;
     link_wr_valid = '0;
     link_rd_valid = '0;
     walk_valid = 1'b0;
+    release_valid = 1'b0;
   endfunction
 
   function automatic void finish_test();
@@ -874,6 +964,10 @@ module tb_evb_frag_store;
     $display(
         "  buffer reads corrected %0d, uncorrectable %0d; walker corrected %0d, uncorrectable %0d",
         corrected_seen, uncorrectable_seen, walker_corrected, walker_uncorrectable);
+    $display("  release walks %0d, held frees %0d, cells unreached %0d", release_jobs_done,
+             held_frees, unreached_total);
+    $display("  cycles with both job sources waiting %0d, most jobs of the other source ahead %0d",
+             both_waiting, bypassed_max);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1079,6 +1173,7 @@ module tb_evb_frag_store;
     flip_bits(job.cells[0], 1);
     flip_bits(job.cells[1], 2);
     job.expect_free.delete(job.cells[5]);
+    job.unreached = 1;
     job.hold = 1'b0;
     wait_quiet("walker error job", WalkerBound);
     if (walker_corrected - walker_corrected_before != 1 ||
@@ -1123,6 +1218,124 @@ module tb_evb_frag_store;
     wait_quiet("walk jobs", 200000);
     wait_idle("walk jobs", DrainBound);
     $display("  %0d jobs done, %0d cells freed", jobs_done, frees_seen);
+  endtask
+
+  // Break the link of one cell in a chain of a held job. The cells behind it in its chain cannot be
+  // reached and stay with the job.
+  function automatic void break_link(Job job, int frag, int index);
+    int start;
+    int count;
+    start = job.frag_start[frag];
+    count = job.frag_count[frag];
+    flip_bits(job.cells[start+index], 2);
+    for (int k = index + NumChains; k < count; k += NumChains) begin
+      job.expect_free.delete(job.cells[start+k]);
+      job.unreached++;
+    end
+  endfunction
+
+  task automatic phase_release(int count);
+    Job batch[$];
+    int uncorrectable_before;
+    int broken;
+    int release_before;
+    int unreached_before;
+    $display("phase: %0d release walks beside discard walks, some over broken links", count);
+    random_read_rate = 30;
+    uncorrectable_before = walker_uncorrectable;
+    release_before = release_jobs_done;
+    unreached_before = unreached_total;
+    broken = 0;
+    for (int k = 0; k < count; k++) begin
+      port_mask_t mask;
+      Job job;
+      mask = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        mask[p] = ($urandom_range(0, 99) < 30);
+      end
+      if (mask == '0) begin
+        mask[$urandom_range(0, NumPorts-1)] = 1'b1;
+      end
+      while (pool_size() < int'(NumPorts) * 24 + 64 ||
+             submit_queue.size() + release_queue.size() > 12) begin
+        @(negedge clk);
+      end
+
+      if (k % 50 == 49) begin
+        $display("  %0d release walks queued, %0d done, %0d jobs in flight", k + 1,
+                 release_jobs_done - release_before, inflight.size());
+      end
+
+      // Hold a release walk and a discard walk until their writes are in
+      job = new_job(mask, 0, 20, -1, 1'b1);
+      void'(submit_queue.pop_back());
+      job.release_walk = 1'b1;
+      release_queue.push_back(job);
+      batch.push_back(job);
+      batch.push_back(new_job(mask, 0, 12, -1, 1'b1));
+      while (batch.size() >= 6) begin
+        bit ready;
+        @(negedge clk);
+        ready = 1'b1;
+        foreach (batch[j]) begin
+          ready &= batch[j].pending == 0;
+        end
+        if (ready) begin
+          // Break links only once they are in the link RAM, which is written a few cycles after
+          // the queues drain
+          while (!dut.links_empty) begin
+            @(negedge clk);
+          end
+          wait_cycles(4);
+          foreach (batch[j]) begin
+            if (batch[j].release_walk) begin
+              for (int f = 0; f < batch[j].frag_count.size(); f++) begin
+                if (batch[j].frag_count[f] > NumChains && $urandom_range(0, 99) < 40) begin
+                  int first;
+                  first = $urandom_range(0, batch[j].frag_count[f] - NumChains - 1);
+                  break_link(batch[j], f, first);
+                  broken++;
+                  if (batch[j].frag_count[f] > NumChains + 1 && $urandom_range(0, 1) == 1) begin
+                    int second;
+                    second = first + 1 + $urandom_range(0, NumChains - 2);
+                    if (second + NumChains < batch[j].frag_count[f]) begin
+                      break_link(batch[j], f, second);
+                      broken++;
+                    end
+                  end
+                end
+              end
+            end
+          end
+
+          // Let both sources go at once
+          foreach (batch[j]) begin
+            batch[j].hold = 1'b0;
+          end
+          batch.delete();
+        end
+      end
+    end
+    foreach (batch[j]) begin
+      batch[j].hold = 1'b0;
+    end
+    wait_quiet("release walks", 400000);
+    wait_idle("release walks", DrainBound);
+    $display("  %0d release walks, %0d broken links, %0d cells unreached",
+             release_jobs_done - release_before, broken, unreached_total - unreached_before);
+    if (release_jobs_done - release_before != count) begin
+      fail("release walks missing");
+    end
+    if (walker_uncorrectable - uncorrectable_before != broken) begin
+      fail($sformatf("walker counted %0d uncorrectable links, %0d were broken",
+                     walker_uncorrectable - uncorrectable_before, broken));
+    end
+    if (broken == 0 || unreached_total == unreached_before) begin
+      fail("no release walk met a broken link");
+    end
+    if (both_waiting == 0) begin
+      fail("the two job sources never waited together");
+    end
   endtask
 
   task automatic phase_walker_rate();
@@ -1188,6 +1401,10 @@ module tb_evb_frag_store;
   initial begin
     int seed;
     int walk_jobs;
+    int release_jobs;
+    if (!$value$plusargs("releases=%d", release_jobs)) begin
+      release_jobs = 120;
+    end
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -1240,6 +1457,15 @@ module tb_evb_frag_store;
     link_block_last = '0;
     walk_valid = 1'b0;
     walk = '0;
+    release_valid = 1'b0;
+    release_job = '0;
+    release_taken = 1'b0;
+    walking = null;
+    held_frees = 0;
+    release_jobs_done = 0;
+    unreached_total = 0;
+    bypassed_max = 0;
+    both_waiting = 0;
     desc_read_rate = 80;
     desc_write_rate = 80;
     random_read_rate = 0;
@@ -1279,6 +1505,7 @@ module tb_evb_frag_store;
     phase_aging();
     phase_ecc();
     phase_walker(walk_jobs);
+    phase_release(release_jobs);
     phase_walker_rate();
     phase_reset();
     finish_test();
