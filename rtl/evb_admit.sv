@@ -7,7 +7,7 @@ module evb_admit
 (
     input logic clk_i,
     input logic rst_ni,
-    // The unit reads only the class sizes and thresholds of the configuration
+    // The unit reads only the class sizes, thresholds and monitoring cap
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,7 +33,7 @@ module evb_admit
 
     // Cell frees
     input logic       [NumFreeSlots-1:0] free_valid_i,
-    // Only the class of a freed cell matters here
+    // Only the class and the held bit of a freed cell matter here
     /* verilator lint_off UNUSEDSIGNAL */
     input cell_free_t [NumFreeSlots-1:0] free_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -63,6 +63,8 @@ module evb_admit
   localparam int unsigned GroupSumW = FragCellsW + 2;
   localparam int unsigned FreeCountW = $clog2(NumFreeSlots + 1);
   localparam int unsigned HoldWindow = 4;
+  localparam int unsigned ChargeWindow = 3;
+  localparam int unsigned CreditSumW = FragCellsW + 2;
   localparam int unsigned ReleaseDelay = 5;
   localparam int unsigned ReinitGuard = 4;
   localparam int unsigned SettleCycles = 10;
@@ -72,6 +74,7 @@ module evb_admit
   typedef logic [GroupSumW-1:0] group_sum_t;
   typedef logic [FreeCountW-1:0] free_count_t;
   typedef logic signed [2:0] alpha_log2_t;
+  typedef logic [CreditSumW-1:0] credit_sum_t;
 
   typedef struct packed {
     logic   valid;
@@ -85,6 +88,9 @@ module evb_admit
   alpha_log2_t [  NumClasses-1:0]                 alpha_log2_q;
   acct_t                                          reserved_pair_q       [2];
   acct_t                                          shared_pool_q;
+  acct_t                                          cap_q;
+  acct_t                                          event_pair_max_q      [2];
+  acct_t                                          two_events_q;
   logic                                           cfg_valid_q;
   logic                                           cfg_changed;
   logic        [     SettleW-1:0]                 settle_q;
@@ -95,6 +101,7 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 share_q;
   acct_t       [  NumClasses-1:0]                 unseen_q;
   free_count_t [  NumClasses-1:0]                 free_count_q;
+  credit_sum_t [  NumClasses-1:0]                 credit_q;
   acct_t       [  NumClasses-1:0]                 grant_total_q;
   acct_t       [  NumClasses-1:0]                 misc_total_q;
   acct_t       [  NumClasses-1:0]                 return_q;
@@ -120,6 +127,7 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 slack3_q;
   acct_t       [  NumClasses-1:0]                 reserve_left3_q;
   acct_t                                          free_shared4_q;
+  acct_t                                          pool_less4_q;
   acct_t       [  NumClasses-1:0]                 room4_q;
   acct_t       [  NumClasses-1:0]                 slack4_q;
   acct_t       [  NumClasses-1:0]                 slack_less4_q;
@@ -140,6 +148,23 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 pending_class_d;
   acct_t       [  NumClasses-1:0]                 pending_class_q;
   acct_t       [  NumClasses-1:0]                 pending_class_plus_q;
+
+  // Monitoring charges
+  acct_t                                          charge_now;
+  acct_t                                          return_now;
+  acct_t                                          charged_q;
+  logic        [ChargeWindow-1:0]                 charge_seen_q;
+  acct_t       [ChargeWindow-1:0]                 charge_history_q;
+  acct_t                                          pending_charge_q;
+  logic                                           charge_blackout;
+  logic                                           charge_blackout_q;
+  acct_t                                          step_cells_q;
+  acct_t                                          recent_cells_q;
+  acct_t                                          cap_room_q;
+  acct_t                                          pool_room_q;
+  acct_t                                          room_base_q;
+  acct_t                                          room_d;
+  acct_t                                          room_q;
 
   // Reservable cells
   acct_t       [  NumClasses-1:0]                 shared_available5_q;
@@ -172,6 +197,9 @@ module evb_admit
       alpha_log2_q          <= '0;
       reserved_pair_q       <= '{default: '0};
       shared_pool_q         <= '0;
+      cap_q                 <= '0;
+      event_pair_max_q      <= '{default: '0};
+      two_events_q          <= '0;
       cfg_valid_q           <= 1'b0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -184,13 +212,20 @@ module evb_admit
       reserved_pair_q[0] <= reserved_q[0] + reserved_q[1];
       reserved_pair_q[1] <= reserved_q[2] + reserved_q[3];
       shared_pool_q <= acct_t'(NumCells) - reserved_pair_q[0] - reserved_pair_q[1];
+      cap_q <= acct_t'(cfg_i.mon_cells);
+      event_pair_max_q[0] <= (event_cells_q[0] > event_cells_q[1]) ? event_cells_q[0] :
+          event_cells_q[1];
+      event_pair_max_q[1] <= (event_cells_q[2] > event_cells_q[3]) ? event_cells_q[2] :
+          event_cells_q[3];
+      two_events_q <= (event_pair_max_q[0] > event_pair_max_q[1]) ? (event_pair_max_q[0] <<< 1) :
+          (event_pair_max_q[1] <<< 1);
       cfg_valid_q <= !cfg_i.invalid;
     end
   end
 
   // Keep admission off until a new configuration has passed the pipeline
   always_comb begin
-    cfg_changed = (cfg_valid_q != !cfg_i.invalid);
+    cfg_changed = (cfg_valid_q != !cfg_i.invalid) || (cap_q != acct_t'(cfg_i.mon_cells));
     for (int c = 0; c < NumClasses; c++) begin
       if ((reserved_q[c] != acct_t'(cfg_i.cls[c].effective_reserved)) ||
           (event_cells_q[c] != acct_t'(cfg_i.cls[c].max_event_cells)) ||
@@ -215,6 +250,7 @@ module evb_admit
   acct_t       [NumClasses-1:0]                share_d;
   acct_t       [NumClasses-1:0]                unseen_d;
   free_count_t [NumClasses-1:0]                free_count_d;
+  credit_sum_t [NumClasses-1:0]                credit_d;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -239,8 +275,14 @@ module evb_admit
       end
       free_count_d[c] = '0;
       for (int f = 0; f < NumFreeSlots; f++) begin
-        if (free_valid_i[f] && (free_i[f].cls == class_t'(c))) begin
+        if (free_valid_i[f] && !free_i[f].held && (free_i[f].cls == class_t'(c))) begin
           free_count_d[c] = free_count_d[c] + 1'b1;
+        end
+      end
+      credit_d[c] = '0;
+      for (int d = 0; d < NumDests; d++) begin
+        if (credit_valid_i[d] && (credit_i[d].cls == class_t'(c))) begin
+          credit_d[c] = credit_d[c] + credit_sum_t'(credit_i[d].cells);
         end
       end
     end
@@ -252,16 +294,19 @@ module evb_admit
       share_q      <= '0;
       unseen_q     <= '0;
       free_count_q <= '0;
+      credit_q     <= '0;
     end else if (reinit_i) begin
       group_sum_q  <= '0;
       share_q      <= '0;
       unseen_q     <= '0;
       free_count_q <= '0;
+      credit_q     <= '0;
     end else begin
       group_sum_q  <= group_sum_d;
       share_q      <= share_d;
       unseen_q     <= unseen_d;
       free_count_q <= free_count_d;
+      credit_q     <= credit_d;
     end
   end
 
@@ -289,8 +334,9 @@ module evb_admit
     end else begin
       grant_total_q <= grant_total_d;
       for (int c = 0; c < NumClasses; c++) begin
-        misc_total_q[c] <= share_q[c] + unseen_q[c] + acct_t'(free_count_q[c]);
-        return_q[c]     <= grant_total_q[c] + misc_total_q[c];
+        misc_total_q[c] <= share_q[c] + unseen_q[c] + acct_t'(free_count_q[c]) +
+            acct_t'(credit_q[c]);
+        return_q[c] <= grant_total_q[c] + misc_total_q[c];
       end
     end
   end
@@ -333,6 +379,8 @@ module evb_admit
   end
 
   // Stage 2: shared use now and after one more event, and pair sums
+  // The monitoring charges join the first pair, so from stage 3 on the free
+  // shared cells are net of them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared2_q       <= '0;
@@ -348,7 +396,7 @@ module evb_admit
       end
       slack2_q <= slack1_q;
       shared_pair2_q[0] <= (over_q[0][AcctW-1] ? '0 : over_q[0]) +
-          (over_q[1][AcctW-1] ? '0 : over_q[1]);
+          (over_q[1][AcctW-1] ? '0 : over_q[1]) + charged_q;
       shared_pair2_q[1] <= (over_q[2][AcctW-1] ? '0 : over_q[2]) +
           (over_q[3][AcctW-1] ? '0 : over_q[3]);
     end
@@ -379,6 +427,7 @@ module evb_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_shared4_q     <= '0;
+      pool_less4_q       <= '0;
       room4_q            <= '0;
       room_less4_q       <= '0;
       slack_less4_q      <= '0;
@@ -388,6 +437,7 @@ module evb_admit
       reserve_left4_q    <= '0;
     end else begin
       free_shared4_q <= free_shared3_q;
+      pool_less4_q   <= free_shared3_q - two_events_q;
       for (int c = 0; c < NumClasses; c++) begin
         room4_q[c] <= free_shared3_q - extra3_q[c];
         slack_less4_q[c] <= slack3_q[c] - event_cells_q[c];
@@ -448,7 +498,9 @@ module evb_admit
 
   // Admit when the event fits the reserve, or the pool and the threshold,
   // after every hold in flight, the hold of this cycle, and the open the
-  // table may be deciding in this cycle. The table registers its hold, so
+  // table may be deciding in this cycle. While a monitoring charge is on its
+  // way to stage 4 the pool path is closed, which keeps its unknown size out
+  // of this compare. The table registers its hold, so
   // that open can be of any class whose flag is up now, and it is charged
   // to the reserve of its own class and to the pool at the largest such
   // event. The threshold itself is taken from stage 4 without the holds in
@@ -472,7 +524,7 @@ module evb_admit
         end
       end
       admit_ok_d[c] = cfg_valid_q && (settle_q == '0) &&
-          (fits_reserve || (fits_pool && below_threshold4_q[c]));
+          (fits_reserve || (fits_pool && below_threshold4_q[c] && !charge_blackout));
     end
   end
 
@@ -509,9 +561,9 @@ module evb_admit
   end
 
   // Count releases once the admission outputs reflect them
-  // The end of the settle time and a reinit count as releases too, because a
-  // port may hold a retry taken while admission was off and nothing else may
-  // be freed afterwards.
+  // The end of the settle time, the end of a charge blackout and a reinit
+  // count as releases too, because a port may hold a retry taken while
+  // admission was off and nothing else may be freed afterwards.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_delay_q <= '0;
@@ -521,25 +573,110 @@ module evb_admit
       release_delay_q <= {release_delay_q[ReleaseDelay-2:0], (return_q != '0) || reinit_i};
       settle_done_q   <= (settle_q == '0);
       if (release_delay_q[ReleaseDelay-1] || table_release_i ||
-          ((settle_q == '0) && !settle_done_q)) begin
+          ((settle_q == '0) && !settle_done_q) || (charge_blackout_q && !charge_blackout)) begin
         release_count_q <= release_count_q + 1'b1;
       end
     end
   end
 
-  // Monitoring charges are not built yet
-  assign mon_room_o    = '0;
-  assign mon_charged_o = '0;
+  // Sum the charges of this cycle and take the return
+  always_comb begin
+    charge_now = '0;
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      if (mon_charge_valid_i[s]) begin
+        charge_now = charge_now + acct_t'(mon_charge_cells_i[s]);
+      end
+    end
+    return_now = mon_return_valid_i ? acct_t'(mon_return_cells_i) : '0;
+  end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic mon_unused;
-  assign mon_unused = ^{mon_charge_valid_i, mon_charge_cells_i, mon_return_valid_i,
-                        mon_return_cells_i, credit_valid_i, credit_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Count the charged cells
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charged_q <= '0;
+    end else if (reinit_i) begin
+      charged_q <= '0;
+    end else begin
+      charged_q <= charged_q + charge_now - return_now;
+    end
+  end
+
+  // Track the charges that stage 4 does not see yet
+  // Stage 4 takes the charge count three cycles after it moves, so the last
+  // three charges and the one of this cycle are in flight.
+  assign charge_blackout = (mon_charge_valid_i != '0) || (charge_seen_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_seen_q     <= '0;
+      charge_history_q  <= '0;
+      pending_charge_q  <= '0;
+      charge_blackout_q <= 1'b0;
+    end else begin
+      charge_seen_q     <= {charge_seen_q[ChargeWindow-2:0], mon_charge_valid_i != '0};
+      charge_history_q  <= {charge_history_q[ChargeWindow-2:0], charge_now};
+      pending_charge_q  <= pending_charge_q + charge_now - charge_history_q[ChargeWindow-1];
+      charge_blackout_q <= charge_blackout;
+    end
+  end
+
+  // Room for charges, first the cap and the pool apart
+  // Both terms start from the state of two cycles back. The pool term already
+  // sets aside two of the largest events, for the open that holds in the next
+  // cycle and the open the table may decide then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_room_q  <= '0;
+      pool_room_q <= '0;
+    end else begin
+      cap_room_q  <= cap_q - charged_q;
+      pool_room_q <= pool_less4_q - pending_all_q - pending_charge_q;
+    end
+  end
+
+  // Take the smaller term
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_base_q <= '0;
+    end else if (pool_room_q[AcctW-1]) begin
+      room_base_q <= '0;
+    end else begin
+      room_base_q <= (cap_room_q < pool_room_q) ? cap_room_q : pool_room_q;
+    end
+  end
+
+  // Keep the holds and charges of the last two cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_cells_q   <= '0;
+      recent_cells_q <= '0;
+    end else begin
+      step_cells_q   <= charge_now + hold_cells_now;
+      recent_cells_q <= charge_now + hold_cells_now + step_cells_q;
+    end
+  end
+
+  // Take out what moved since and register the room
+  always_comb begin
+    room_d = room_base_q - recent_cells_q - charge_now - hold_cells_now;
+    if (room_d[AcctW-1] || !cfg_valid_q || cfg_changed || (settle_q != '0) || reinit_i) begin
+      room_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else begin
+      room_q <= room_d;
+    end
+  end
 
   assign admit_ok_o      = admit_ok_q;
   assign release_count_o = release_count_q;
   assign reservable_o    = reservable_q;
+  assign mon_room_o      = cell_count_t'(room_q);
+  assign mon_charged_o   = cell_count_t'(charged_q);
 
 `ifndef SYNTHESIS
   // The table decides an open on the flags of one cycle and holds in the next
@@ -563,6 +700,27 @@ module evb_admit
     end
   end
 
+  // Charges leave the count as soon as a release walk ends, which can be a
+  // few cycles before the allocator counts the last of its frees
+  localparam int unsigned ChargeLag = 6;
+  acct_t [ChargeLag-1:0] charged_delay_q;
+  acct_t charged_covering;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charged_delay_q <= '0;
+    end else begin
+      charged_delay_q <= {charged_delay_q[ChargeLag-2:0], charged_q};
+    end
+  end
+  logic allocated_covered;
+  always_comb begin
+    charged_covering = charged_q;
+    for (int i = 0; i < ChargeLag; i++) begin
+      if (charged_delay_q[i] > charged_covering) charged_covering = charged_delay_q[i];
+    end
+    allocated_covered = acct_t'(allocated_cells_i) <= ledger_total + charged_covering;
+  end
+
   logic [NumClasses-1:0] used_negative;
   acct_t history_total;
   always_comb begin
@@ -581,11 +739,24 @@ module evb_admit
   // Check the ledgers and the moves
   `EVB_ASSERT(LedgersNeverUnderflow, used_negative == '0)
   `EVB_ASSERT(LedgersWithinBuffer, cfg_valid_q |-> ledger_total <= acct_t'(NumCells))
-  `EVB_ASSERT(AllocatedCellsDebited,
-              (reinit_recent_q == '0) && !reinit_i |-> acct_t'(allocated_cells_i) <= ledger_total)
+  `EVB_ASSERT(AllocatedCellsCovered, (reinit_recent_q == '0) && !reinit_i |-> allocated_covered)
   `EVB_ASSERT(HoldOnlyWhenAdmitted, hold_valid_i |-> admit_ok_last_q[hold_cls_i])
   `EVB_ASSERT(PendingMatchesHistory, pending_all_q == history_total)
-  `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, release_count_o, reservable_o})
+  `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, release_count_o, reservable_o, mon_room_o,
+                                   mon_charged_o})
+
+  // Check the charges and the room
+  `EVB_ASSERT(ChargedNeverNegative, !charged_q[AcctW-1])
+  `EVB_ASSERT(ChargesWithinCap, cfg_valid_q && (settle_q == '0) |-> charged_q <= cap_q)
+  `EVB_ASSERT(RoomWithinCap, (room_q != '0) |-> room_q <= cap_q - charged_q)
+  `EVB_ASSERT(ChargesWithinRoom, charge_now <= room_q)
+  `EVB_ASSERT(ReturnWithinCharges, return_now <= charged_q + charge_now)
+  `EVB_ASSERT_KNOWN(ChargesKnown, {mon_charge_valid_i, mon_return_valid_i})
+  `EVB_COVER(ChargeRoomCapped, (cap_room_q <= pool_room_q) && (cap_room_q < (two_events_q >>> 1)))
+  `EVB_COVER(ChargeRoomPoolBound,
+             (pool_room_q < cap_room_q) && (pool_room_q < (two_events_q >>> 1)))
+  `EVB_COVER(TwoChargesInOneCycle, mon_charge_valid_i == '1)
+  `EVB_COVER(AdmitAfterBlackout, charge_blackout_q && !charge_blackout && (admit_ok_d != '0))
   `EVB_ASSERT_KNOWN(HoldKnown, hold_valid_i ? hold_cls_i : '0)
   `EVB_COVER(BackToBackHolds, hold_valid_i && hold_history_q[0].valid)
   `EVB_COVER(AdmitThroughPool, admit_ok_q != '0 && below_threshold4_q != '0)

@@ -69,6 +69,7 @@ module evb_csr
   localparam int unsigned PortStats = 4;
   localparam int unsigned ClassStats = 8;
   localparam int unsigned GlobalStats = 11;
+  localparam int unsigned MonStats = 3;
   localparam int unsigned BusyTimeWords = 8;
   localparam int unsigned LiveWords = 16;
   localparam int unsigned GlobalWords = 16;
@@ -141,6 +142,7 @@ module evb_csr
   stat_t [NumPorts-1:0][PortStats-1:0] port_stat;
   stat_t [NumClasses-1:0][ClassStats-1:0] class_stat;
   stat_t [GlobalStats-1:0] global_stat;
+  stat_t [NumClasses-1:0][MonStats-1:0] mon_stat;
 
   // Pad the busy times to a power of two for the read index
   always_comb begin
@@ -163,6 +165,8 @@ module evb_csr
     logic port_stat_hit;
     logic class_stat_hit;
     logic global_stat_hit;
+    logic mon_charged_hit;
+    logic mon_stat_hit;
     logic busy_time_hit;
     apb_word_t [LiveWords-1:0] live_word;
 
@@ -190,23 +194,25 @@ module evb_csr
     // Decode the groups; the statistics of ports the build lacks read zero
     live_hit = aligned && (region == RegionLive) && (paddr_i[7:6] == 2'b00) &&
         (paddr_i[5:2] != RegErrPop[5:2] + 4'd1);
-    global_hit = aligned && (region == RegionGlobalCfg) && (paddr_i[7:6] == 2'b00) &&
-        (paddr_i[5:2] <= RegIdWindow[5:2]);
+    mon_charged_hit = aligned && (paddr_i == RegMonCharged);
+    global_hit = aligned && (region == RegionGlobalCfg) && (paddr_i[7:6] == 2'b00);
     class_hit = aligned && (region == RegionClassCfg) && !paddr_i[7] &&
-        (paddr_i[4:2] <= ClassQuantum[4:2]);
+        (paddr_i[4:2] <= ClassMonPrescale[4:2]);
     port_stat_hit = aligned && (region == RegionPortStat);
     class_stat_hit = aligned && (region == RegionClassStat) && !paddr_i[7];
     global_stat_hit = aligned && (region == RegionClassStat) && (paddr_i[7:6] == 2'b10) &&
         (32'(paddr_i[5:2]) < GlobalStats);
+    mon_stat_hit = aligned && (region == RegionClassStat) && (paddr_i[7:6] == 2'b11) &&
+        (32'(paddr_i[3:2]) < MonStats);
     busy_time_hit = aligned && (region == RegionBusyTime) && (paddr_i[7:5] == 3'b000) &&
         (32'(paddr_i[4:2]) < NumBusyCauses);
 
-    read_mapped = live_hit || global_hit || class_hit || port_stat_hit || class_stat_hit ||
-        global_stat_hit || busy_time_hit;
+    read_mapped = live_hit || mon_charged_hit || global_hit || class_hit || port_stat_hit ||
+        class_stat_hit || global_stat_hit || mon_stat_hit || busy_time_hit;
     read_guarded = global_hit || class_hit;
 
     // OR the selected words together
-    read_value = '0;
+    read_value = mon_charged_hit ? ApbDataW'(mon_charged_i) : '0;
     for (int unsigned w = 0; w < LiveWords; w++) begin
       if (live_hit && (paddr_i[5:2] == 4'(w))) begin
         read_value = read_value | live_word[w];
@@ -237,6 +243,13 @@ module evb_csr
     for (int unsigned k = 0; k < GlobalStats; k++) begin
       if (global_stat_hit && (paddr_i[5:2] == 4'(k))) begin
         read_value = read_value | global_stat[k];
+      end
+    end
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      for (int unsigned k = 0; k < MonStats; k++) begin
+        if (mon_stat_hit && (paddr_i[5:4] == 2'(c)) && (paddr_i[3:2] == 2'(k))) begin
+          read_value = read_value | mon_stat[c][k];
+        end
       end
     end
     for (int unsigned k = 0; k < BusyTimeWords; k++) begin
@@ -399,11 +412,13 @@ module evb_csr
       .leak_i        (leak_i),
       .leak_cells_i  (leak_cells_i),
       .egress_stat_i (egress_stat_i),
+      .mon_stat_i    (mon_stat_i),
       .records_lost_i(err_lost),
       .cfg_reject_i  (write_reject),
       .port_stat_o   (port_stat),
       .class_stat_o  (class_stat),
-      .global_stat_o (global_stat)
+      .global_stat_o (global_stat),
+      .mon_stat_o    (mon_stat)
   );
 
   assign cfg_o              = cfg;
@@ -415,12 +430,6 @@ module evb_csr
   assign error_queue_full_o = err_full;
 
   // Check the APB port
-  // Monitoring registers are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic mon_unused;
-  assign mon_unused = ^{mon_charged_i, mon_stat_i};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   `EVB_ASSERT(AccessFollowsSetup, access && ready_q |-> $past(psel_i))
   `EVB_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
   `EVB_ASSERT(NoWaitStates, access |-> pready_o)
@@ -438,5 +447,6 @@ module evb_csr
                                irq_set & StickyCauses)) == $past(irq_set & StickyCauses))
   `EVB_ASSERT(ErrRecordLevel, irq_status_view[IrqErrRecord] == (err_count != '0))
   `EVB_ASSERT_INIT(ClassesFitMap, NumClasses == 4 && NumPorts <= 16)
+  `EVB_ASSERT_INIT(GlobalWordsFilled, RegMonQuantum[5:2] == 4'(GlobalWords - 1))
 
 endmodule

@@ -47,6 +47,7 @@ module evb_csr_cfg
   typedef logic [RegHandlesW-1:0] reg_handles_t;
   typedef logic [RegCamW-1:0] reg_cam_t;
   typedef logic [ApbDataW-1:0] apb_word_t;
+  typedef logic [PrescaleW-1:0] prescale_t;
 
   typedef struct packed {
     reg_cells_t                  xoff_cells;
@@ -56,6 +57,7 @@ module evb_csr_cfg
     reg_handles_t                handles_xon;
     reg_cam_t                    cam_xoff;
     reg_cells_t [NumClasses-1:0] reserved_cells;
+    reg_cells_t                  mon_cells;
   } count_fields_t;
 
   // Shadow reset values of the shadowed registers
@@ -75,6 +77,9 @@ module evb_csr_cfg
     shadow.handles_xon    = handle_count_t'(HandlesXonReset);
     shadow.cam_xoff       = cam_count_t'(CamXoffReset);
     shadow.id_window      = id_window_t'(IdWindowReset);
+    shadow.mon_dest       = '0;
+    shadow.mon_cells      = cell_count_t'(MonCellsReset);
+    shadow.mon_quantum    = 16'(MonQuantumReset);
     for (int unsigned c = 0; c < NumClasses; c++) begin
       shadow.cls[c].lossless        = 1'b1;
       shadow.cls[c].id_ordered      = 1'b0;
@@ -86,6 +91,7 @@ module evb_csr_cfg
       shadow.cls[c].frag_max_cells  = frag_cells_t'(FragMaxCellsReset);
       shadow.cls[c].reserved_cells  = '0;
       shadow.cls[c].quantum         = 16'(QuantumReset);
+      shadow.cls[c].mon_prescale    = '0;
     end
     return shadow;
   endfunction
@@ -100,6 +106,7 @@ module evb_csr_cfg
     counts.handles_xoff   = reg_handles_t'(HandlesXoffReset);
     counts.handles_xon    = reg_handles_t'(HandlesXonReset);
     counts.cam_xoff       = reg_cam_t'(CamXoffReset);
+    counts.mon_cells      = reg_cells_t'(MonCellsReset);
     return counts;
   endfunction
 
@@ -141,6 +148,7 @@ module evb_csr_cfg
     cleared.handles_xoff   = '0;
     cleared.handles_xon    = '0;
     cleared.cam_xoff       = '0;
+    cleared.mon_cells      = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
       cleared.cls[c].reserved_cells = '0;
     end
@@ -205,8 +213,33 @@ module evb_csr_cfg
     return (window != '0) && (window <= id_window_t'(IdWindowMax));
   endfunction
 
+  // Check the monitoring destination and cap
+  function automatic logic monitor_invalid(prescale_t [NumClasses-1:0] prescale,
+                                           dest_mask_t dest_enable, dest_t mon_dest,
+                                           reg_cells_t mon_cells);
+    logic monitored;
+    dest_mask_t enabled;
+    monitored = 1'b0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      monitored = monitored | (prescale[c] != '0);
+    end
+    enabled = active_dests(dest_enable);
+    return (monitored && !enabled[mon_dest]) || (mon_cells > reg_cells_t'(NumCells));
+  endfunction
+
+  // Gather the prescales of a shadow
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic prescale_t [NumClasses-1:0] prescales(cfg_t shadow);
+    prescale_t [NumClasses-1:0] prescale;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      prescale[c] = shadow.cls[c].mon_prescale;
+    end
+    return prescale;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Derive the active copy of a shadow in one step, for the reset value only
-  function automatic cfg_t derive(cfg_t shadow);
+  function automatic cfg_t derive(cfg_t shadow, reg_cells_t mon_cells);
     cfg_t active;
     wide_cells_t total;
     active = shadow;
@@ -226,7 +259,8 @@ module evb_csr_cfg
       active.cls[c].effective_reserved = clamp_cells(effective);
       total = total + effective;
     end
-    active.invalid = (total > wide_cells_t'(NumCells)) || !window_in_range(shadow.id_window);
+    active.invalid = (total > wide_cells_t'(NumCells)) || !window_in_range(shadow.id_window) ||
+        monitor_invalid(prescales(shadow), shadow.dest_enable, shadow.mon_dest, mon_cells);
     return active;
   endfunction
 
@@ -242,7 +276,10 @@ module evb_csr_cfg
   localparam cfg_t ShadowReset = reset_shadow();
   localparam cfg_t ShadowStoredReset = clear_counts(ShadowReset);
   localparam count_fields_t CountsReset = reset_counts();
-  localparam cfg_t ActiveReset = derive(ShadowReset);
+  localparam cfg_t ActiveReset = derive(ShadowReset, CountsReset.mon_cells);
+  localparam logic MonitorInvalidReset = monitor_invalid(
+      prescales(ShadowReset), ShadowReset.dest_enable, ShadowReset.mon_dest, CountsReset.mon_cells
+  );
   localparam wide_cells_t MaxEventReset = event_cells(
       frag_cells_t'(FragMaxCellsReset), port_count_t'(NumPorts)
   );
@@ -269,6 +306,9 @@ module evb_csr_cfg
   wide_cells_t [NumClasses-1:0] max_event_q;
   logic [NumClasses-1:0] ports_expected_q;
   logic window_invalid_q;
+  logic monitor_invalid_q;
+  logic monitor_invalid_next;
+  logic load_invalid;
   wide_cells_t [NumClasses-1:0] class_reserved;
   wide_cells_t total_reserved;
   cfg_t cfg_q;
@@ -282,6 +322,7 @@ module evb_csr_cfg
     shadow_fit.handles_xoff   = fit_handles(counts_q.handles_xoff);
     shadow_fit.handles_xon    = fit_handles(counts_q.handles_xon);
     shadow_fit.cam_xoff       = fit_cam(counts_q.cam_xoff);
+    shadow_fit.mon_cells      = fit_cells(counts_q.mon_cells);
     for (int unsigned c = 0; c < NumClasses; c++) begin
       shadow_fit.cls[c].reserved_cells = fit_cells(counts_q.reserved_cells[c]);
     end
@@ -303,6 +344,9 @@ module evb_csr_cfg
     global_word_o[RegHandlesXon[5:2]][RegHandlesW-1:0] = counts_q.handles_xon;
     global_word_o[RegCamXoff[5:2]][RegCamW-1:0] = counts_q.cam_xoff;
     global_word_o[RegIdWindow[5:2]][IdWindowW-1:0] = shadow_q.id_window;
+    global_word_o[RegMonDest[5:2]][DestW-1:0] = shadow_q.mon_dest;
+    global_word_o[RegMonCells[5:2]][RegCellsW-1:0] = counts_q.mon_cells;
+    global_word_o[RegMonQuantum[5:2]][15:0] = shadow_q.mon_quantum;
 
     class_word_o = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
@@ -316,6 +360,7 @@ module evb_csr_cfg
       class_word_o[c][ClassFragMaxCells[4:2]][FragCellsW-1:0] = shadow_q.cls[c].frag_max_cells;
       class_word_o[c][ClassReservedCells[4:2]][RegCellsW-1:0] = counts_q.reserved_cells[c];
       class_word_o[c][ClassQuantum[4:2]][15:0] = shadow_q.cls[c].quantum;
+      class_word_o[c][ClassMonPrescale[4:2]][PrescaleW-1:0] = shadow_q.cls[c].mon_prescale;
     end
   end
 
@@ -354,6 +399,9 @@ module evb_csr_cfg
           RegHandlesXon: counts_d.handles_xon = merged[RegHandlesW-1:0];
           RegCamXoff: counts_d.cam_xoff = merged[RegCamW-1:0];
           RegIdWindow: shadow_d.id_window = merged[IdWindowW-1:0];
+          RegMonDest: shadow_d.mon_dest = merged[DestW-1:0];
+          RegMonCells: counts_d.mon_cells = merged[RegCellsW-1:0];
+          RegMonQuantum: shadow_d.mon_quantum = merged[15:0];
           default: ;
         endcase
       end else begin
@@ -370,6 +418,7 @@ module evb_csr_cfg
           ClassFragMaxCells: shadow_d.cls[cls].frag_max_cells = merged[FragCellsW-1:0];
           ClassReservedCells: counts_d.reserved_cells[cls] = merged[RegCellsW-1:0];
           ClassQuantum: shadow_d.cls[cls].quantum = merged[15:0];
+          ClassMonPrescale: shadow_d.cls[cls].mon_prescale = merged[PrescaleW-1:0];
           default: ;
         endcase
       end
@@ -439,12 +488,19 @@ module evb_csr_cfg
     end
   end
 
-  // Check the window range as the shadow is written, so a load needs no wait
+  // Check the window range and the monitoring settings as the shadow is
+  // written, so a load needs no wait
+  assign monitor_invalid_next = monitor_invalid(
+      prescales(shadow_d), shadow_d.dest_enable, shadow_d.mon_dest, counts_d.mon_cells
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_invalid_q <= !window_in_range(ShadowReset.id_window);
+      window_invalid_q  <= !window_in_range(ShadowReset.id_window);
+      monitor_invalid_q <= MonitorInvalidReset;
     end else begin
-      window_invalid_q <= !window_in_range(shadow_d.id_window);
+      window_invalid_q  <= !window_in_range(shadow_d.id_window);
+      monitor_invalid_q <= monitor_invalid_next;
     end
   end
 
@@ -462,6 +518,9 @@ module evb_csr_cfg
   end
 
   // Load the active copy in every drained cycle
+  assign load_invalid = (total_reserved > wide_cells_t'(NumCells)) || window_invalid_q ||
+      monitor_invalid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= ActiveReset;
@@ -469,7 +528,7 @@ module evb_csr_cfg
       cfg_q             <= shadow_fit;
       cfg_q.dest_enable <= active_dests(shadow_q.dest_enable);
       cfg_q.num_dests   <= count_dests(active_dests(shadow_q.dest_enable));
-      cfg_q.invalid     <= (total_reserved > wide_cells_t'(NumCells)) || window_invalid_q;
+      cfg_q.invalid     <= load_invalid;
       for (int unsigned c = 0; c < NumClasses; c++) begin
         cfg_q.cls[c].expected_enabled   <= shadow_q.cls[c].expected & shadow_q.port_enable;
         cfg_q.cls[c].max_event_cells    <= clamp_cells(max_event_q[c]);
@@ -497,6 +556,8 @@ module evb_csr_cfg
   `EVB_ASSERT(ActiveChangesOnlyLoaded, (cfg_q != $past(cfg_q)) |-> $past(load_i))
   `EVB_ASSERT(EventSizesFollowShadow, max_event_q == max_event_shadow)
   `EVB_ASSERT(WindowCheckFollowsShadow, window_invalid_q == !window_in_range(shadow_q.id_window))
+  `EVB_ASSERT(MonitorCheckFollowsShadow, monitor_invalid_q == monitor_invalid(
+              prescales(shadow_q), shadow_q.dest_enable, shadow_q.mon_dest, counts_q.mon_cells))
   `EVB_ASSERT(ActiveDestinationSet, cfg_q.dest_enable != '0 && cfg_q.num_dests != '0)
   `EVB_ASSERT_INIT(CountFieldsCoverBuild,
                    RegCellsW >= CellCountW && RegHandlesW >= HandleCountW && RegCamW >= CamCountW)

@@ -8,6 +8,7 @@ module evb_csr_stats
     localparam int unsigned PortStats = 4,
     localparam int unsigned ClassStats = 8,
     localparam int unsigned GlobalStats = 11,
+    localparam int unsigned MonStats = 3,
     localparam int unsigned LostW = $clog2(NumErrorSlots + 1)
 ) (
     input logic clk_i,
@@ -30,13 +31,15 @@ module evb_csr_stats
     /* verilator lint_off UNUSEDSIGNAL */
     input egress_stat_t  [NumDests-1:0] egress_stat_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input mon_stat_t                    mon_stat_i,
     input logic          [   LostW-1:0] records_lost_i,
     input logic                         cfg_reject_i,
 
     // Counters
     output stat_t [NumPorts-1:0][PortStats-1:0] port_stat_o,
     output stat_t [NumClasses-1:0][ClassStats-1:0] class_stat_o,
-    output stat_t [GlobalStats-1:0] global_stat_o
+    output stat_t [GlobalStats-1:0] global_stat_o,
+    output stat_t [NumClasses-1:0][MonStats-1:0] mon_stat_o
 );
 
   // Counter indices within each group
@@ -63,10 +66,15 @@ module evb_csr_stats
   localparam int unsigned GlobalOutOfOrderOpens = 8;
   localparam int unsigned GlobalOutOfOrderFull = 9;
   localparam int unsigned GlobalOutOfWindow = 10;
+  localparam int unsigned MonCopies = 0;
+  localparam int unsigned MonSkipsQueue = 1;
+  localparam int unsigned MonSkipsCharge = 2;
+  localparam int unsigned MonStepW = $clog2(NumCommitSlots + 1);
 
   localparam int unsigned StepW = CellCountW;
 
   typedef logic [StepW-1:0] step_t;
+  typedef logic [MonStepW-1:0] mon_step_t;
 
   // Registered input pulses
   ingress_stat_t [NumPorts-1:0] ingress_q;
@@ -83,6 +91,7 @@ module evb_csr_stats
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LostW-1:0] lost_q;
   logic reject_q;
+  mon_stat_t mon_q;
 
   // Increments per counter
   logic [NumPorts-1:0][PortStats-1:0] port_step_d;
@@ -95,6 +104,9 @@ module evb_csr_stats
   stat_t [NumPorts-1:0][PortStats-1:0] port_count_q;
   stat_t [NumClasses-1:0][ClassStats-1:0] class_count_q;
   stat_t [GlobalStats-1:0] global_count_q;
+  mon_step_t [NumClasses-1:0][MonStats-1:0] mon_step_d;
+  mon_step_t [NumClasses-1:0][MonStats-1:0] mon_step_q;
+  stat_t [NumClasses-1:0][MonStats-1:0] mon_count_q;
 
   // Register the pulses; a clear drops them with the counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,6 +121,7 @@ module evb_csr_stats
       egress_q      <= '0;
       lost_q        <= '0;
       reject_q      <= 1'b0;
+      mon_q         <= '0;
     end else if (clear_i) begin
       ingress_q     <= '0;
       table_q       <= '0;
@@ -120,6 +133,7 @@ module evb_csr_stats
       egress_q      <= '0;
       lost_q        <= '0;
       reject_q      <= 1'b0;
+      mon_q         <= '0;
     end else begin
       ingress_q     <= ingress_stat_i;
       table_q       <= table_stat_i;
@@ -131,6 +145,7 @@ module evb_csr_stats
       egress_q      <= egress_stat_i;
       lost_q        <= records_lost_i;
       reject_q      <= cfg_reject_i;
+      mon_q         <= mon_stat_i;
     end
   end
 
@@ -152,7 +167,8 @@ module evb_csr_stats
       step_t duplicate;
       sent = '0;
       for (int unsigned d = 0; d < NumDests; d++) begin
-        sent = sent + step_t'(egress_q[d].sent && egress_q[d].cls == class_t'(c));
+        sent = sent +
+            step_t'(egress_q[d].sent && !egress_q[d].copy && egress_q[d].cls == class_t'(c));
       end
       timed_out = '0;
       for (int unsigned slot = 0; slot < NumCommitSlots; slot++) begin
@@ -172,6 +188,22 @@ module evb_csr_stats
       class_step_d[c][ClassDuplicate] = duplicate;
       class_step_d[c][ClassRejected] =
           step_t'(table_q.accept_rejected && table_q.accept_cls == class_t'(c));
+    end
+  end
+
+  // Sum the monitoring choices of both slots
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      mon_step_d[c] = '0;
+      for (int unsigned slot = 0; slot < NumCommitSlots; slot++) begin
+        if (mon_q.cls[slot] == class_t'(c)) begin
+          mon_step_d[c][MonCopies] = mon_step_d[c][MonCopies] + mon_step_t'(mon_q.copied[slot]);
+          mon_step_d[c][MonSkipsQueue] = mon_step_d[c][MonSkipsQueue] +
+              mon_step_t'(mon_q.skip_queue[slot]);
+          mon_step_d[c][MonSkipsCharge] = mon_step_d[c][MonSkipsCharge] +
+              mon_step_t'(mon_q.skip_charge[slot]);
+        end
+      end
     end
   end
 
@@ -206,14 +238,17 @@ module evb_csr_stats
       port_step_q   <= '0;
       class_step_q  <= '0;
       global_step_q <= '0;
+      mon_step_q    <= '0;
     end else if (clear_i) begin
       port_step_q   <= '0;
       class_step_q  <= '0;
       global_step_q <= '0;
+      mon_step_q    <= '0;
     end else begin
       port_step_q   <= port_step_d;
       class_step_q  <= class_step_d;
       global_step_q <= global_step_d;
+      mon_step_q    <= mon_step_d;
     end
   end
 
@@ -223,10 +258,12 @@ module evb_csr_stats
       port_count_q   <= '0;
       class_count_q  <= '0;
       global_count_q <= '0;
+      mon_count_q    <= '0;
     end else if (clear_i) begin
       port_count_q   <= '0;
       class_count_q  <= '0;
       global_count_q <= '0;
+      mon_count_q    <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned k = 0; k < PortStats; k++) begin
@@ -241,12 +278,18 @@ module evb_csr_stats
       for (int unsigned k = 0; k < GlobalStats; k++) begin
         global_count_q[k] <= global_count_q[k] + stat_t'(global_step_q[k]);
       end
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        for (int unsigned k = 0; k < MonStats; k++) begin
+          mon_count_q[c][k] <= mon_count_q[c][k] + stat_t'(mon_step_q[c][k]);
+        end
+      end
     end
   end
 
   assign port_stat_o   = port_count_q;
   assign class_stat_o  = class_count_q;
   assign global_stat_o = global_count_q;
+  assign mon_stat_o    = mon_count_q;
 
   // Check the inputs and the clear
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
@@ -254,9 +297,17 @@ module evb_csr_stats
         OneEndPerPort, $onehot0(
         {ingress_stat_i[p].accepted, ingress_stat_i[p].dropped, ingress_stat_i[p].framing_error}))
   end
-  `EVB_ASSERT(ClearEmptiesCounts, clear_i |=> (global_count_q == '0) && (class_count_q == '0))
+  for (genvar slot = 0; slot < NumCommitSlots; slot++) begin : gen_mon_checks
+    logic [2:0] outcome;
+    assign outcome = {
+      mon_stat_i.copied[slot], mon_stat_i.skip_queue[slot], mon_stat_i.skip_charge[slot]
+    };
+    `EVB_ASSERT(OneChoiceOutcome, $onehot0(outcome))
+  end
+  `EVB_ASSERT(ClearEmptiesCounts,
+              clear_i |=> (global_count_q == '0) && (class_count_q == '0) && (mon_count_q == '0))
   `EVB_ASSERT(DoubleFreesBounded, double_free_i <= 3'(NumFreeSlots))
-  `EVB_ASSERT_KNOWN(StepsKnown, {port_step_q, class_step_q, global_step_q})
+  `EVB_ASSERT_KNOWN(StepsKnown, {port_step_q, class_step_q, global_step_q, mon_step_q})
   `EVB_ASSERT_INIT(StepWideEnough, StepW >= $clog2(NumPorts + 2))
 
 endmodule

@@ -38,6 +38,7 @@
 #define EVB_REG_ERR_COUNT 0x024u
 #define EVB_REG_ERR_POP 0x028u
 #define EVB_REG_ERR_HEAD(w) (0x030u + 4u * (uint32_t)(w))
+#define EVB_REG_MON_CHARGED 0x040u
 
 #define EVB_ID_VALUE 0xEB0C0001u
 
@@ -86,6 +87,9 @@
 #define EVB_BUSY_FORCE_MASK 0x00000020u
 #define EVB_BUSY_ALL_MASK 0x0000003Fu
 
+/* MON_CHARGED, cells charged to monitoring copies, never above MON_CELLS */
+#define EVB_MON_CHARGED_MASK 0x0000FFFFu
+
 /* Shadowed registers, written only while STATUS.DRAINED is set */
 #define EVB_REG_PORT_ENABLE 0x100u
 #define EVB_REG_MODE 0x104u
@@ -100,6 +104,9 @@
 #define EVB_REG_HANDLES_XON 0x128u
 #define EVB_REG_CAM_XOFF 0x12Cu
 #define EVB_REG_ID_WINDOW 0x130u
+#define EVB_REG_MON_DEST 0x134u
+#define EVB_REG_MON_CELLS 0x138u
+#define EVB_REG_MON_QUANTUM 0x13Cu
 
 #define EVB_MODE_DATA_DRIVEN_SHIFT 0u
 #define EVB_MODE_DATA_DRIVEN_MASK 0x00000001u
@@ -113,6 +120,8 @@
 #define EVB_ID_WINDOW_MASK 0x7FFFFFFFu
 #define EVB_ID_WINDOW_MIN 1u
 #define EVB_ID_WINDOW_MAX 0x20000000u
+#define EVB_MON_DEST_MASK 0x00000003u
+#define EVB_MON_QUANTUM_MASK 0x0000FFFFu
 
 #define EVB_PORT_ENABLE_RESET EVB_PORT_MASK_ALL
 #define EVB_MODE_RESET 0x00000001u
@@ -127,6 +136,12 @@
 #define EVB_HANDLES_XON_RESET (EVB_NUM_HANDLES / 4u)
 #define EVB_CAM_XOFF_RESET (EVB_NUM_CAM_ENTRIES - 1u)
 #define EVB_ID_WINDOW_RESET 65536u
+#define EVB_MON_DEST_RESET 0u
+#define EVB_MON_CELLS_RESET (EVB_NUM_CELLS / 8u)
+#define EVB_MON_QUANTUM_RESET 16384u
+
+/* The configuration is invalid when a class has a non-zero MON_PRESCALE and
+ * MON_DEST is not enabled, or when MON_CELLS is above EVB_NUM_CELLS */
 
 /* Per-class shadowed registers */
 #define EVB_CLASS_BASE(c) (0x200u + 0x20u * (uint32_t)(c))
@@ -136,6 +151,7 @@
 #define EVB_REG_FRAG_MAX_CELLS(c) (EVB_CLASS_BASE(c) + 0x0Cu)
 #define EVB_REG_RESERVED_CELLS(c) (EVB_CLASS_BASE(c) + 0x10u)
 #define EVB_REG_QUANTUM_BYTES(c) (EVB_CLASS_BASE(c) + 0x14u)
+#define EVB_REG_MON_PRESCALE(c) (EVB_CLASS_BASE(c) + 0x18u)
 
 #define EVB_CLASS_CTRL_LOSSLESS_SHIFT 0u
 #define EVB_CLASS_CTRL_LOSSLESS_MASK 0x00000001u
@@ -155,6 +171,7 @@
 #define EVB_TIMEOUT_CYCLES_MASK 0x03FFFFFFu
 #define EVB_FRAG_MAX_CELLS_MASK 0x000001FFu
 #define EVB_QUANTUM_BYTES_MASK 0x0000FFFFu
+#define EVB_MON_PRESCALE_MASK 0x0000FFFFu
 
 #define EVB_CLASS_CTRL_RESET 0x00000015u
 #define EVB_EXPECTED_PORTS_RESET EVB_PORT_MASK_ALL
@@ -165,6 +182,7 @@
          : 256u)
 #define EVB_RESERVED_CELLS_RESET 0u
 #define EVB_QUANTUM_BYTES_RESET 16384u
+#define EVB_MON_PRESCALE_RESET 0u
 
 /* Statistics counters, 32 bits, cleared by reset and CTRL.STATS_CLEAR */
 #define EVB_PORT_STAT_BASE(p) (0x400u + 0x10u * (uint32_t)(p))
@@ -194,6 +212,11 @@
 #define EVB_REG_OUT_OF_ORDER_OPENS 0x5A0u
 #define EVB_REG_OUT_OF_ORDER_FULL 0x5A4u
 #define EVB_REG_OUT_OF_WINDOW_FRAGS 0x5A8u
+
+#define EVB_MON_STAT_BASE(c) (0x5C0u + 0x10u * (uint32_t)(c))
+#define EVB_REG_MON_COPIES(c) (EVB_MON_STAT_BASE(c) + 0x00u)
+#define EVB_REG_MON_SKIPS_QUEUE(c) (EVB_MON_STAT_BASE(c) + 0x04u)
+#define EVB_REG_MON_SKIPS_CHARGE(c) (EVB_MON_STAT_BASE(c) + 0x08u)
 
 #define EVB_REG_BUSY_TIME(k) (0x600u + 4u * (uint32_t)(k))
 

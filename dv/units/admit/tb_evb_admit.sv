@@ -6,6 +6,7 @@ module tb_evb_admit;
   localparam int unsigned MaxEvents = 256;
   localparam int unsigned QuietCycles = 14;
   localparam int unsigned WakeLimit = 20;
+  localparam int unsigned MaxCharges = 64;
 
   // One open event of the reference, with its cells by state
   typedef struct {
@@ -18,6 +19,14 @@ module tb_evb_admit;
     int allocated;
     longint opened;
   } event_t;
+
+  // One monitoring charge of the reference: its cells, and the cells it
+  // covers that a primary has read with the keep bit and not yet freed
+  typedef struct {
+    bit active;
+    int cells;
+    int held;
+  } charge_t;
 
   logic clk;
   logic rst_n;
@@ -40,11 +49,28 @@ module tb_evb_admit;
   cell_count_t allocated_cells;
   wake_count_t release_count;
   cell_count_t [NumClasses-1:0] reservable;
+  cell_count_t mon_room;
+  logic [NumCommitSlots-1:0] mon_charge_valid;
+  cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
+  logic mon_return_valid;
+  cell_count_t mon_return_cells;
+  cell_count_t mon_charged;
+  logic [NumDests-1:0] credit_valid;
+  class_credit_t [NumDests-1:0] credit;
 
   // Reference ledger and events
   event_t events[MaxEvents];
   longint used[NumClasses];
   longint allocated_total;
+  charge_t charges[MaxCharges];
+  longint charged;
+  longint leaked;
+  bit charges_on;
+  int charge_count;
+  int credit_count;
+  int held_free_count;
+  int return_count;
+  int room_checks;
   int errors;
   int safety_checks;
   int exact_checks;
@@ -79,6 +105,14 @@ module tb_evb_admit;
       .close_i(close),
       .free_valid_i(free_valid),
       .free_i(free),
+      .mon_room_o(mon_room),
+      .mon_charge_valid_i(mon_charge_valid),
+      .mon_charge_cells_i(mon_charge_cells),
+      .mon_return_valid_i(mon_return_valid),
+      .mon_return_cells_i(mon_return_cells),
+      .mon_charged_o(mon_charged),
+      .credit_valid_i(credit_valid),
+      .credit_i(credit),
       .allocated_cells_i(allocated_cells),
       .release_count_o(release_count),
       .reservable_o(reservable)
@@ -111,11 +145,23 @@ module tb_evb_admit;
     return max0(used[c] - reserve_of(c));
   endfunction
 
+  // Charges are taken from the shared pool
   function automatic longint free_shared();
     longint pool;
-    pool = NumCells;
+    pool = NumCells - charged;
     for (int c = 0; c < NumClasses; c++) pool -= reserve_of(c) + shared_use(c);
     return pool;
+  endfunction
+
+  function automatic longint largest_event();
+    longint largest;
+    largest = 0;
+    for (int c = 0; c < NumClasses; c++) if (event_of(c) > largest) largest = event_of(c);
+    return largest;
+  endfunction
+
+  function automatic longint min2(longint a, longint b);
+    return (a < b) ? a : b;
   endfunction
 
   function automatic int alpha_log2(int c);
@@ -183,13 +229,14 @@ module tb_evb_admit;
       end
       total += cfg.cls[c].effective_reserved;
     end
-    cfg.invalid = (total > NumCells);
+    cfg.invalid = (total > NumCells) || (cfg.mon_cells > NumCells);
   endtask
 
   // Random class setup; reserve_style picks zero, small, or whole-buffer reservations
   task automatic random_config(int reserve_style, int signed alpha);
     longint others;
     cfg = '0;
+    cfg.mon_cells = cell_count_t'(($urandom_range(1) == 1) ? NumCells : $urandom_range(NumCells / 4));
     cfg.port_enable = port_mask_t'($urandom);
     if (cfg.port_enable == '0) cfg.port_enable = '1;
     for (int c = 0; c < NumClasses; c++) begin
@@ -229,12 +276,21 @@ module tb_evb_admit;
     free_valid = '0;
     free = '0;
     reinit = 1'b0;
+    mon_charge_valid = '0;
+    mon_charge_cells = '0;
+    mon_return_valid = 1'b0;
+    mon_return_cells = '0;
+    credit_valid = '0;
+    credit = '0;
   endtask
 
   // Forget every event, as a reset or a leak reinitialization does
   task automatic clear_reference();
     for (int e = 0; e < MaxEvents; e++) events[e].active = 0;
     for (int c = 0; c < NumClasses; c++) used[c] = 0;
+    for (int r = 0; r < MaxCharges; r++) charges[r].active = 0;
+    charged = 0;
+    leaked = 0;
     allocated_total = 0;
     allocated_cells = '0;
   endtask
@@ -286,6 +342,47 @@ module tb_evb_admit;
       end
     end
     if (total > NumCells) fail($sformatf("ledger total %0d above the buffer", total));
+    if (free_shared() < 0) begin
+      fail($sformatf("charges %0d and class use leave %0d free shared cells", charged,
+                     free_shared()));
+    end
+    if (charged > longint'(cfg.mon_cells)) begin
+      fail($sformatf("charges %0d above the cap %0d", charged, cfg.mon_cells));
+    end
+    if (longint'(mon_charged) != charged) begin
+      fail($sformatf("MON_CHARGED %0d, expected %0d", mon_charged, charged));
+    end
+    if (longint'(mon_room) > longint'(cfg.mon_cells) - charged) begin
+      fail($sformatf("room %0d above the cap %0d less the charges %0d", mon_room, cfg.mon_cells,
+                     charged));
+    end
+  endtask
+
+  // Compare the settled room with the rule: never above the cap less the
+  // charges or the free shared cells, and at least that less two of the
+  // largest events, which cover the open in the cycle after and the one
+  // decided then
+  task automatic check_room(string where);
+    longint high;
+    longint low;
+    room_checks++;
+    high = min2(longint'(cfg.mon_cells) - charged, free_shared());
+    low  = min2(longint'(cfg.mon_cells) - charged, free_shared() - 2 * largest_event());
+    if (cfg.invalid) high = 0;
+    high = max0(high);
+    low  = min2(max0(low), high);
+    if (longint'(mon_room) > high || longint'(mon_room) < low) begin
+      fail($sformatf("%s: room %0d, expected %0d to %0d (charged %0d, free shared %0d)", where,
+                     mon_room, low, high, charged, free_shared()));
+    end
+  endtask
+
+  // Room that the rule gives exactly while the pool is not the limit
+  task automatic expect_room(longint expected, string where);
+    room_checks++;
+    if (longint'(mon_room) != expected) begin
+      fail($sformatf("%s: room %0d, expected %0d", where, mon_room, expected));
+    end
   endtask
 
   // Compare the settled outputs with the full rule
@@ -341,6 +438,124 @@ module tb_evb_admit;
         decided_cls   = class_t'(c);
         holds++;
         return;
+      end
+    end
+  endtask
+
+  function automatic int pick_charge(int kind);
+    int start;
+    start = $urandom_range(MaxCharges - 1);
+    for (int i = 0; i < MaxCharges; i++) begin
+      int r;
+      r = (start + i) % MaxCharges;
+      if (!charges[r].active) continue;
+      case (kind)
+        0: if (charges[r].held < charges[r].cells) return r;
+        1: if (charges[r].held > 0) return r;
+        default: if (charges[r].held == 0) return r;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_charge_slot();
+    for (int r = 0; r < MaxCharges; r++) if (!charges[r].active) return r;
+    return -1;
+  endfunction
+
+  // Raise charges within the room, in one or both slots
+  task automatic raise_charges(longint total, bit both);
+    longint first;
+    first = both ? longint'($urandom_range(1, int'(total) - 1)) : total;
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      int r;
+      longint cells;
+      cells = (s == 0) ? first : total - first;
+      if (cells <= 0) continue;
+      r = free_charge_slot();
+      if (r < 0) return;
+      charges[r].active = 1;
+      charges[r].cells = int'(cells);
+      charges[r].held = 0;
+      charged += cells;
+      charge_count++;
+      mon_charge_valid[s] = 1'b1;
+      mon_charge_cells[s] = cell_count_t'(cells);
+    end
+  endtask
+
+  // Return one charge, less the cells a release walk could not reach
+  task automatic return_charge(int r, bit leave_unreached);
+    int unreached;
+    unreached = leave_unreached ? charges[r].held : 0;
+    if (!leave_unreached && charges[r].held != 0) return;
+    mon_return_valid = 1'b1;
+    mon_return_cells = cell_count_t'(charges[r].cells - unreached);
+    charged -= charges[r].cells - unreached;
+    leaked += unreached;
+    charges[r].active = 0;
+    return_count++;
+  endtask
+
+  // Charges, keep credits, held frees and returns of one cycle
+  task automatic drive_monitor_moves();
+    int e;
+    int r;
+
+    // Charges up to the room, often exactly to it
+    if ($urandom_range(99) < 15 && mon_room != '0) begin
+      longint total;
+      total = ($urandom_range(1) == 1) ? longint'(mon_room) :
+          longint'($urandom_range(1, int'(mon_room)));
+      if (total > 4 * largest_event() + 1) total = 4 * largest_event() + 1;
+      raise_charges(total, total > 1 && $urandom_range(2) == 0);
+    end
+
+    // Keep credits move read cells from their class to a charge
+    for (int d = 0; d < NumDests; d++) begin
+      if ($urandom_range(99) < 25) begin
+        e = pick_event(2);
+        r = pick_charge(0);
+        if (e >= 0 && r >= 0) begin
+          int cells;
+          cells = $urandom_range(1, events[e].allocated);
+          if (cells > charges[r].cells - charges[r].held) cells = charges[r].cells - charges[r].held;
+          if (cells > int'(MaxFragCells)) cells = MaxFragCells;
+          events[e].allocated -= cells;
+          used[events[e].cls] -= cells;
+          charges[r].held += cells;
+          credit_valid[d] = 1'b1;
+          credit[d].cls = class_t'(events[e].cls);
+          credit[d].cells = frag_cells_t'(cells);
+          credit_count++;
+        end
+      end
+    end
+
+    // Release walks free held cells without a class credit
+    for (int f = 0; f < NumFreeSlots; f++) begin
+      if (!free_valid[f] && $urandom_range(99) < 50) begin
+        r = pick_charge(1);
+        if (r >= 0) begin
+          charges[r].held--;
+          allocated_total--;
+          free_valid[f] = 1'b1;
+          free[f].held = 1'b1;
+          free[f].cls = class_t'($urandom_range(NumClasses - 1));
+          free[f].addr = cell_addr_t'($urandom);
+          held_free_count++;
+        end
+      end
+    end
+
+    // One return a cycle, now and then with cells left behind a broken chain
+    if ($urandom_range(99) < 12) begin
+      r = pick_charge(2);
+      if (r >= 0) begin
+        return_charge(r, 1'b0);
+      end else if ($urandom_range(99) < 10) begin
+        r = pick_charge(1);
+        if (r >= 0) return_charge(r, 1'b1);
       end
     end
   endtask
@@ -445,6 +660,8 @@ module tb_evb_admit;
       end
     end
 
+    if (charges_on) drive_monitor_moves();
+
     // Retire finished events and release their handles
     e = pick_event(4);
     if (e >= 0) begin
@@ -477,6 +694,7 @@ module tb_evb_admit;
       check_safety();
     end
     check_exact(where);
+    check_room(where);
 
     // One return must be visible at the flags when the release count moves
     e = pick_event(2);
@@ -653,6 +871,224 @@ module tb_evb_admit;
     derive_config();
   endtask
 
+  // Let every move settle, then compare the flags and the room
+  task automatic settle(string where);
+    $display("tb_evb_admit: %0t: settling %s", $time, where);
+    drive_idle();
+    repeat (QuietCycles) begin
+      step();
+      check_safety();
+    end
+    check_exact(where);
+    check_room(where);
+  endtask
+
+  // One cycle of charges alone, given per slot
+  task automatic charge_cycle(longint first, longint second);
+    drive_idle();
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      int r;
+      longint cells;
+      cells = (s == 0) ? first : second;
+      if (cells <= 0) continue;
+      r = free_charge_slot();
+      charges[r].active = 1;
+      charges[r].cells = int'(cells);
+      charges[r].held = 0;
+      charged += cells;
+      charge_count++;
+      mon_charge_valid[s] = 1'b1;
+      mon_charge_cells[s] = cell_count_t'(cells);
+    end
+    step();
+    check_safety();
+    drive_idle();
+  endtask
+
+  // Return the first charge of the given size
+  task automatic return_cycle(longint cells);
+    drive_idle();
+    for (int r = 0; r < MaxCharges; r++) begin
+      if (charges[r].active && charges[r].cells == cells) begin
+        return_charge(r, 1'b0);
+        break;
+      end
+    end
+    step();
+    check_safety();
+    drive_idle();
+  endtask
+
+  // Small events of every class and a cap well below the pool
+  task automatic monitor_config(longint cap);
+    cfg = '0;
+    cfg.port_enable = '1;
+    cfg.mon_cells = cell_count_t'(cap);
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.cls[c].lossless = (c == 0);
+      cfg.cls[c].expected = port_mask_t'(1);
+      cfg.cls[c].frag_max_cells = frag_cells_t'(c + 1);
+      cfg.cls[c].alpha_log2 = 3'd3;
+    end
+    derive_config();
+  endtask
+
+  // Directed cases of the charges, credits and held frees
+  task automatic monitor_cases();
+    longint cap;
+    int e;
+    $display("tb_evb_admit: monitoring charges");
+    charges_on = 0;
+    cap = NumCells / 8;
+
+    // The cap alone limits the room while the pool is large
+    reinitialize();
+    monitor_config(cap);
+    repeat (QuietCycles) step();
+    settle("cap only");
+    expect_room(cap, "cap only");
+    charge_cycle(30, 0);
+    if (longint'(mon_room) > cap - 30) fail("room not lowered in the cycle after a charge");
+    settle("one charge");
+    expect_room(cap - 30, "one charge");
+    charge_cycle(25, cap - 55);
+    if (mon_room != '0) fail("room above zero in the cycle after the cap was filled");
+    settle("cap exactly full");
+    expect_room(0, "cap exactly full");
+    if (longint'(mon_charged) != cap) fail($sformatf("MON_CHARGED %0d with the cap full", mon_charged));
+    return_cycle(25);
+    settle("after a return");
+    expect_room(25, "after a return");
+
+    // Charges count against the pool for admission and BUSY
+    for (int i = 0; i < 3; i++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (admit_ok[c]) begin
+          drive_idle();
+          open_event(c);
+          step();
+          break;
+        end
+      end
+    end
+    settle("events held beside the charges");
+
+    // A keep credit returns cells to its class; a held free returns none
+    e = -1;
+    for (int i = 0; i < MaxEvents; i++) if (events[i].active && e < 0) e = i;
+    if (e >= 0) begin
+      drive_idle();
+      events[e].unseen -= 1;
+      events[e].allocated += 1;
+      allocated_total += 1;
+      used[events[e].cls] -= 1;
+      credit_valid[2] = 1'b1;
+      credit[2].cls = class_t'(events[e].cls);
+      credit[2].cells = frag_cells_t'(1);
+      credit_count++;
+      step();
+      settle("keep credit");
+      drive_idle();
+      free_valid[1] = 1'b1;
+      free[1].held = 1'b1;
+      free[1].cls = class_t'(events[e].cls);
+      held_free_count++;
+      step();
+      settle("held free");
+    end
+
+    // Reinit clears the charge
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    if (mon_charged != '0) fail($sformatf("MON_CHARGED %0d after a reinit", mon_charged));
+    settle("after reinit");
+    expect_room(cap, "after reinit");
+
+    // Cells behind a broken chain stay charged until the reinit
+    charge_cycle(40, 0);
+    for (int r = 0; r < MaxCharges; r++) if (charges[r].active) charges[r].held = 12;
+    allocated_total += 12;
+    drive_idle();
+    for (int r = 0; r < MaxCharges; r++) if (charges[r].active) return_charge(r, 1'b1);
+    step();
+    settle("cells left behind a broken chain");
+    expect_room(cap - 12, "cells left behind a broken chain");
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    settle("after the leak reinit");
+    expect_room(cap, "after the leak reinit");
+
+    // The pool limits the room once the cap is the whole buffer
+    monitor_config(NumCells);
+    repeat (QuietCycles) step();
+    settle("cap of the whole buffer");
+    charge_cycle(NumCells / 4, NumCells / 8);
+    settle("large charges");
+    fill_check("large charges");
+    settle("pool held");
+
+    // No shared cells, no room
+    reinitialize();
+    random_config(2, 0);
+    cfg.mon_cells = cell_count_t'(NumCells);
+    derive_config();
+    repeat (QuietCycles) step();
+    settle("class reserving the whole buffer");
+    expect_room(0, "class reserving the whole buffer");
+
+    // An invalid configuration gives no room
+    monitor_config(NumCells + 1);
+    repeat (QuietCycles) step();
+    settle("cap above the buffer");
+    expect_room(0, "cap above the buffer");
+
+    // A charge of the whole room meets the open decided in the cycle before,
+    // which holds in the cycle of the charge, and the open decided in its
+    // own cycle on flags that did not know the charge
+    for (int round = 0; round < 4; round++) begin
+      reinitialize();
+      large_event_config();
+      cfg.mon_cells = cell_count_t'(NumCells);
+      repeat (QuietCycles) step();
+      settle($sformatf("race round %0d", round));
+      for (int i = 0; i < round; i++) begin
+        drive_idle();
+        open_event(i % NumClasses);
+        step();
+        settle($sformatf("race round %0d, event %0d held", round, i));
+      end
+      for (int k = 0; k < 2; k++) begin
+        drive_idle();
+        for (int c = 0; c < NumClasses; c++) begin
+          if (admit_ok[c]) begin
+            open_event(c);
+            break;
+          end
+        end
+        if (k == 1 && mon_room != '0) raise_charges(longint'(mon_room), round % 2);
+        step();
+        check_safety();
+      end
+      settle($sformatf("race round %0d after the race", round));
+    end
+
+    // Admission through the pool stops while a charge is in flight and
+    // comes back with a release
+    reinitialize();
+    large_event_config();
+    cfg.mon_cells = cell_count_t'(cap);
+    repeat (QuietCycles) step();
+    settle("before a charge");
+    if (admit_ok == '0) fail("no admission before a charge");
+    charge_cycle(1, 0);
+    settle_wake_check("charge in flight");
+    settle("after the charge settled");
+  endtask
+
   initial begin
     errors = 0;
     safety_checks = 0;
@@ -663,6 +1099,12 @@ module tb_evb_admit;
     pool_admits = 0;
     threshold_refusals = 0;
     hold_percent = 50;
+    charges_on = 1;
+    charge_count = 0;
+    credit_count = 0;
+    held_free_count = 0;
+    return_count = 0;
+    room_checks = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     drive_idle();
@@ -700,6 +1142,9 @@ module tb_evb_admit;
       end
       threshold_boundary(alpha);
     end
+
+    monitor_cases();
+    charges_on = 1;
 
     // One lossless class with no reservation keeps one maximum event
     reinitialize();
@@ -794,6 +1239,11 @@ module tb_evb_admit;
     repeat (QuietCycles) step();
     check_exact("after the settle checks");
 
+    $display("tb_evb_admit: %0d charges, %0d returns, %0d keep credits, %0d held frees",
+             charge_count, return_count, credit_count, held_free_count);
+    if (charge_count < 500 || return_count < 200 || credit_count < 500 || held_free_count < 500) begin
+      fail("weak run of the monitoring moves");
+    end
     if (holds < 1000 || pool_admits == 0 || refused_cycles == 0 || threshold_refusals == 0) begin
       fail($sformatf(
            "weak run: %0d holds, %0d pool admits, %0d refused cycles",
@@ -806,8 +1256,8 @@ module tb_evb_admit;
       $display("TEST FAILED: %0d errors", errors);
       $error("tb_evb_admit failed");
     end else begin
-      $display("TEST PASSED: %0d holds, %0d safety, %0d exact and %0d wake-up checks", holds,
-               safety_checks, exact_checks, wake_checks);
+      $display("TEST PASSED: %0d holds, %0d safety, %0d exact, %0d room and %0d wake-up checks",
+               holds, safety_checks, exact_checks, room_checks, wake_checks);
     end
     $finish;
   end

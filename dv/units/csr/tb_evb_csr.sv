@@ -18,6 +18,12 @@ module tb_evb_csr;
   localparam int unsigned WindowReset = 65536;
   localparam int unsigned WindowMax = 1 << 29;
   localparam int unsigned OutOfWindowAddr = 12'h5A8;
+  localparam int unsigned MonDestAddr = 12'h134;
+  localparam int unsigned MonCellsAddr = 12'h138;
+  localparam int unsigned MonQuantumAddr = 12'h13C;
+  localparam int unsigned MonChargedAddr = 12'h040;
+  localparam int unsigned MonStatBase = 12'h5C0;
+  localparam int unsigned MonStatCount = 3;
   localparam int DataCauses[4] = '{1, 2, 3, 6};
   localparam int unsigned NumStats = 4 * NumPorts + 8 * NumClasses + 8;
 
@@ -63,15 +69,19 @@ module tb_evb_csr;
   ecc_stat_t link_ecc;
   logic [2:0] double_free;
   egress_stat_t [NumDests-1:0] egress_stat;
+  mon_stat_t mon_stat;
+  cell_count_t mon_charged;
   logic [NumErrorSlots-1:0] err_valid;
   error_rec_t [NumErrorSlots-1:0] err;
   logic error_queue_full;
 
   // Model state
   logic [31:0] shadow_model[int];
+  logic [31:0] shadow_model_saved[int];
   logic [31:0] port_model[NumPorts][4];
   logic [31:0] class_model[NumClasses][8];
   logic [31:0] global_model[GlobalStats];
+  logic [31:0] mon_model[NumClasses][MonStatCount];
   logic [31:0] queue_model[$][4];
   logic [6:0] irq_model;
   logic [6:0] irq_enable_model;
@@ -118,6 +128,7 @@ module tb_evb_csr;
       .leak_cells_i      (leak_cells),
       .free_cells_i      (free_cells),
       .cam_used_i        (cam_used),
+      .mon_charged_i     (mon_charged),
       .busy_i            (busy),
       .busy_cause_i      (busy_cause),
       .busy_time_i       (busy_time),
@@ -127,6 +138,7 @@ module tb_evb_csr;
       .link_ecc_i        (link_ecc),
       .double_free_i     (double_free),
       .egress_stat_i     (egress_stat),
+      .mon_stat_i        (mon_stat),
       .err_valid_i       (err_valid),
       .err_i             (err),
       .error_queue_full_o(error_queue_full)
@@ -172,6 +184,9 @@ module tb_evb_csr;
       12'h124, 12'h128: return (32'd1 << HandleFieldBits) - 1;
       12'h12C: return (32'd1 << CamFieldBits) - 1;
       12'h130: return 32'h7FFF_FFFF;
+      12'h134: return 32'h3;
+      12'h138: return (32'd1 << CellFieldBits) - 1;
+      12'h13C: return 32'hFFFF;
       default: ;
     endcase
     if (addr >= 12'h200 && addr < 12'h280) begin
@@ -182,6 +197,7 @@ module tb_evb_csr;
         12'h0C:  return 32'h1FF;
         12'h10:  return (32'd1 << CellFieldBits) - 1;
         12'h14:  return 32'hFFFF;
+        12'h18:  return 32'hFFFF;
         default: return 32'h0;
       endcase
     end
@@ -190,6 +206,19 @@ module tb_evb_csr;
 
   // Reset values of the shadowed registers
   task automatic reset_model();
+    reset_model_shadow();
+    foreach (port_model[p, k]) port_model[p][k] = 0;
+    foreach (class_model[c, k]) class_model[c][k] = 0;
+    foreach (global_model[k]) global_model[k] = 0;
+    foreach (mon_model[c, k]) mon_model[c][k] = 0;
+    queue_model.delete();
+    irq_model = '0;
+    irq_enable_model = '0;
+    busy_force_model = 0;
+    lost_model = 0;
+  endtask
+
+  task automatic reset_model_shadow();
     int frag_max;
     frag_max = NumCells / (8 * NumPorts);
     if (frag_max > 256) frag_max = 256;
@@ -207,6 +236,9 @@ module tb_evb_csr;
     shadow_model[12'h128] = NumHandles / 4;
     shadow_model[12'h12C] = NumCamEntries - 1;
     shadow_model[12'h130] = WindowReset;
+    shadow_model[MonDestAddr] = 0;
+    shadow_model[MonCellsAddr] = NumCells / 8;
+    shadow_model[MonQuantumAddr] = 16384;
     for (int c = 0; c < NumClasses; c++) begin
       shadow_model[class_addr(c, 'h00)] = 32'h15;
       shadow_model[class_addr(c, 'h04)] = shadow_mask(12'h100);
@@ -214,15 +246,8 @@ module tb_evb_csr;
       shadow_model[class_addr(c, 'h0C)] = frag_max;
       shadow_model[class_addr(c, 'h10)] = 0;
       shadow_model[class_addr(c, 'h14)] = 16384;
+      shadow_model[class_addr(c, 'h18)] = 0;
     end
-    foreach (port_model[p, k]) port_model[p][k] = 0;
-    foreach (class_model[c, k]) class_model[c][k] = 0;
-    foreach (global_model[k]) global_model[k] = 0;
-    queue_model.delete();
-    irq_model = '0;
-    irq_enable_model = '0;
-    busy_force_model = 0;
-    lost_model = 0;
   endtask
 
   // Drained as the specification defines it
@@ -311,6 +336,7 @@ module tb_evb_csr;
         foreach (port_model[p, k]) port_model[p][k] = 0;
         foreach (class_model[c, k]) class_model[c][k] = 0;
         foreach (global_model[k]) global_model[k] = 0;
+        foreach (mon_model[c, k]) mon_model[c][k] = 0;
       end else begin
         count_pulses();
       end
@@ -341,7 +367,12 @@ module tb_evb_csr;
     end
     if (table_stat.opened) class_model[table_stat.opened_cls][0]++;
     for (int d = 0; d < NumDests; d++) begin
-      if (egress_stat[d].sent) class_model[egress_stat[d].cls][1]++;
+      if (egress_stat[d].sent && !egress_stat[d].copy) class_model[egress_stat[d].cls][1]++;
+    end
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      mon_model[mon_stat.cls[s]][0] += mon_stat.copied[s];
+      mon_model[mon_stat.cls[s]][1] += mon_stat.skip_queue[s];
+      mon_model[mon_stat.cls[s]][2] += mon_stat.skip_charge[s];
     end
     for (int s = 0; s < NumCommitSlots; s++) begin
       if (table_stat.timed_out[s]) class_model[table_stat.timed_out_cls[s]][2]++;
@@ -392,6 +423,8 @@ module tb_evb_csr;
     link_ecc = '0;
     double_free = '0;
     egress_stat = '0;
+    mon_stat = '0;
+    mon_charged = '0;
     leak = 1'b0;
     leak_cells = '0;
     err_valid = '0;
@@ -416,6 +449,7 @@ module tb_evb_csr;
         end
         table_stat = table_stat_t'({$urandom(), $urandom()});
         egress_stat = egress_stat_t'({$urandom(), $urandom()});
+        mon_stat = random_choices();
         buffer_ecc = ecc_stat_t'($urandom());
         link_ecc = ecc_stat_t'($urandom());
         double_free = 3'($urandom_range(NumFreeSlots));
@@ -425,6 +459,7 @@ module tb_evb_csr;
         ingress_stat = '0;
         table_stat = '0;
         egress_stat = '0;
+        mon_stat = '0;
         buffer_ecc = '0;
         link_ecc = '0;
         double_free = '0;
@@ -442,6 +477,22 @@ module tb_evb_csr;
     end
   end
 
+  // Each slot of a close is copied, skipped for one reason, or not chosen
+  function automatic mon_stat_t random_choices();
+    mon_stat_t choices;
+    choices = '0;
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      case ($urandom_range(4))
+        0: choices.copied[s] = 1'b1;
+        1: choices.skip_queue[s] = 1'b1;
+        2: choices.skip_charge[s] = 1'b1;
+        default: ;
+      endcase
+      choices.cls[s] = class_t'($urandom_range(NumClasses - 1));
+    end
+    return choices;
+  endfunction
+
   // A count above what the build can hold acts as the largest value it holds
   function automatic logic [31:0] fitted(logic [31:0] value, int bits);
     return (value >= (32'd1 << bits)) ? (32'd1 << bits) - 1 : value;
@@ -450,6 +501,21 @@ module tb_evb_csr;
   // ID_WINDOW holds 1 to 2^29
   function automatic bit window_valid(logic [31:0] value);
     return value >= 1 && value <= WindowMax;
+  endfunction
+
+  // Monitoring needs an enabled MON_DEST once a class has a prescale, and a
+  // cap of at most the buffer
+  function automatic bit monitor_valid();
+    bit monitored;
+    logic [3:0] dests;
+    monitored = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (shadow_model[class_addr(c, 'h18)] != 0) monitored = 1;
+    end
+    dests = 4'(shadow_model[12'h108]);
+    if (dests == 0) dests = 4'b0001;
+    if (monitored && !dests[shadow_model[MonDestAddr]]) return 0;
+    return shadow_model[MonCellsAddr] <= NumCells;
   endfunction
 
   // Check the active copy against a derivation written from the specification
@@ -478,6 +544,9 @@ module tb_evb_csr;
                  ));
     expect_equal({when, " cam_xoff"}, cfg.cam_xoff, fitted(shadow_model[12'h12C], CamBits));
     expect_equal({when, " id_window"}, cfg.id_window, shadow_model[12'h130]);
+    expect_equal({when, " mon_dest"}, cfg.mon_dest, shadow_model[MonDestAddr]);
+    expect_equal({when, " mon_cells"}, cfg.mon_cells, fitted(shadow_model[MonCellsAddr], CellBits));
+    expect_equal({when, " mon_quantum"}, cfg.mon_quantum, shadow_model[MonQuantumAddr]);
     for (int c = 0; c < NumClasses; c++) begin
       logic [31:0] ctrl;
       logic [NumPorts-1:0] expected_enabled;
@@ -506,6 +575,8 @@ module tb_evb_csr;
                    shadow_model[class_addr(c, 'h10)], CellBits));
       expect_equal($sformatf("%s class %0d quantum", when, c), cfg.cls[c].quantum,
                    shadow_model[class_addr(c, 'h14)]);
+      expect_equal($sformatf("%s class %0d prescale", when, c), cfg.cls[c].mon_prescale,
+                   shadow_model[class_addr(c, 'h18)]);
       expect_equal($sformatf("%s class %0d expected_enabled", when, c), cfg.cls[c].expected_enabled,
                    expected_enabled);
       if (max_event < (1 << CellBits)) begin
@@ -517,7 +588,7 @@ module tb_evb_csr;
                      effective);
       end
     end
-    invalid = total > NumCells || !window_valid(shadow_model[12'h130]);
+    invalid = total > NumCells || !window_valid(shadow_model[12'h130]) || !monitor_valid();
     expect_equal({when, " invalid"}, cfg.invalid, invalid);
   endtask
 
@@ -555,6 +626,11 @@ module tb_evb_csr;
       for (int k = 0; k < 4; k++) read_expect(12'h400 + 16 * p + 4 * k, 0, "port statistic");
     end
     for (int a = 12'h500; a < 12'h580 + 4 * GlobalStats; a += 4) read_expect(12'(a), 0, "statistic");
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int k = 0; k < MonStatCount; k++) read_expect(12'(MonStatBase + 16 * c + 4 * k), 0,
+                                                         "monitoring statistic");
+    end
+    read_expect(MonChargedAddr, 0, "MON_CHARGED");
     check_active("reset");
     if (!drained) fail("drained_o low after reset with drained inputs");
     apb_read(12'h008, data, error);
@@ -576,6 +652,7 @@ module tb_evb_csr;
       // Keep most writes to sane values so the configuration stays valid often
       if ($urandom_range(3) != 0 && addr >= 12'h200) data = data & 32'h0000_001F;
       if ($urandom_range(3) != 0 && addr == WindowAddr) data = data >> $urandom_range(2, 31);
+      if ($urandom_range(3) != 0 && addr == MonCellsAddr) data = data >> $urandom_range(17, 31);
       for (int b = 0; b < 4; b++) begin
         merged[8*b+:8] = strobe[b] ? data[8*b+:8] : shadow_model[addr][8*b+:8];
       end
@@ -596,7 +673,7 @@ module tb_evb_csr;
   task automatic test_count_widths();
     logic [11:0] addrs[$];
     $display("tb_evb_csr: count field widths");
-    addrs = '{12'h114, 12'h118, 12'h11C, 12'h124, 12'h128, 12'h12C};
+    addrs = '{12'h114, 12'h118, 12'h11C, 12'h124, 12'h128, 12'h12C, MonCellsAddr};
     for (int c = 0; c < NumClasses; c++) addrs.push_back(12'(class_addr(c, 'h10)));
     foreach (addrs[i]) begin
       logic [31:0] held;
@@ -648,6 +725,12 @@ module tb_evb_csr;
       addr = 12'($urandom());
       if (i < 8) begin
         addr = (i < 4) ? 12'h02C : 12'h101 + 12'(i);
+      end else if (i < 16) begin
+        addr = 12'(MonStatBase + 16 * (i % 4) + 12);
+      end else if (i < 20) begin
+        addr = (i < 18) ? 12'h044 : 12'h140;
+      end else if (i < 24) begin
+        addr = 12'(class_addr(i % 4, 'h1C));
       end
       mapped = is_mapped(addr);
       if (mapped) continue;
@@ -662,9 +745,10 @@ module tb_evb_csr;
 
   function automatic bit is_mapped(logic [11:0] addr);
     if (addr[1:0] != 0) return 0;
-    if (addr <= 12'h028 || (addr >= 12'h030 && addr <= 12'h03C)) return 1;
-    if (addr >= 12'h100 && addr <= 12'h130) return 1;
-    if (addr >= 12'h200 && addr < 12'h280 && (addr & 12'h1F) <= 12'h14) return 1;
+    if (addr <= 12'h028 || (addr >= 12'h030 && addr <= 12'h03C) || addr == MonChargedAddr) return 1;
+    if (addr >= 12'h100 && addr <= 12'h13C) return 1;
+    if (addr >= 12'h200 && addr < 12'h280 && (addr & 12'h1F) <= 12'h18) return 1;
+    if (addr >= MonStatBase && addr < 12'h600 && (addr & 12'hC) != 12'hC) return 1;
     if (addr >= 12'h400 && addr < 12'h400 + 16 * MapPorts) return 1;
     if (addr >= 12'h500 && addr < 12'h580 + 4 * GlobalStats) return 1;
     if (addr >= 12'h600 && addr < 12'h618) return 1;
@@ -785,6 +869,12 @@ module tb_evb_csr;
     end
     for (int k = 0; k < GlobalStats; k++) begin
       read_expect(12'h580 + 4 * k, global_model[k], {when, " global statistic"});
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int k = 0; k < MonStatCount; k++) begin
+        read_expect(12'(MonStatBase + 16 * c + 4 * k), mon_model[c][k], {
+                    when, " monitoring statistic"});
+      end
     end
   endtask
 
@@ -1070,10 +1160,10 @@ module tb_evb_csr;
     window_write(32'h0000_1200, 4'hA, 32'h0000_1200);
     status_expect(1'b0, "with 0x1200");
 
-    // The word above ID_WINDOW is not mapped
-    apb_read(12'h134, data, error);
-    expect_equal("pslverr of a read at 0x134", 64'(error), 1);
-    expect_equal("data of a read at 0x134", data, 0);
+    // The word above the global shadowed block is not mapped
+    apb_read(12'h140, data, error);
+    expect_equal("pslverr of a read at 0x140", 64'(error), 1);
+    expect_equal("data of a read at 0x140", data, 0);
 
     // Writes under traffic are rejected and leave both copies
     foreach (values[i]) begin
@@ -1180,6 +1270,178 @@ module tb_evb_csr;
     read_counters("after the out-of-window clear");
   endtask
 
+  // Write a shadowed register while drained and check the copy loaded next
+  task automatic shadow_write(logic [11:0] addr, logic [31:0] data);
+    apb_write(addr, data, 4'hF, 1'b0);
+    shadow_model[addr] = data & shadow_mask(addr);
+    read_expect(addr, shadow_model[addr], "shadow read back");
+    @(posedge clk);
+    #1;
+    check_active($sformatf("0x%0h written with 0x%0h", addr, data));
+  endtask
+
+  // Write one monitoring setting and compare CFG_INVALID with the rule
+  task automatic monitor_case(logic [11:0] addr, logic [31:0] data, bit invalid, string what);
+    $display("tb_evb_csr: monitoring setting: %s", what);
+    shadow_write(addr, data);
+    expect_equal({"invalid with ", what}, cfg.invalid, invalid);
+    status_expect(invalid, what);
+  endtask
+
+  // Send one set of choices through both slots and wait for the counters
+  task automatic choice_pulse(mon_stat_t choices);
+    @(negedge clk);
+    #2;
+    mon_stat = choices;
+    @(negedge clk);
+    #2;
+    mon_stat = '0;
+  endtask
+
+  // Monitoring registers, their validity rules and their statistics
+  task automatic test_monitor();
+    logic [31:0] data;
+    bit error;
+    mon_stat_t choices;
+    $display("tb_evb_csr: monitoring registers");
+
+    // Start from the reset values, which the tests before may have changed
+    begin
+      logic [31:0] reset_values[int];
+      shadow_model_saved = shadow_model;
+      reset_model_shadow();
+      reset_values = shadow_model;
+      shadow_model = shadow_model_saved;
+      foreach (reset_values[addr]) begin
+        if (shadow_model[addr] != reset_values[addr]) shadow_write(12'(addr), reset_values[addr]);
+      end
+    end
+    read_expect(MonDestAddr, 0, "MON_DEST at its reset value");
+    read_expect(MonCellsAddr, NumCells / 8, "MON_CELLS at its reset value");
+    read_expect(MonQuantumAddr, 16384, "MON_QUANTUM at its reset value");
+    for (int c = 0; c < NumClasses; c++) begin
+      read_expect(12'(class_addr(c, 'h18)), 0, "MON_PRESCALE at its reset value");
+    end
+    check_active("monitoring reset");
+    status_expect(1'b0, "with the reset values");
+    foreach (mon_model[c, k]) begin
+      read_expect(12'(MonStatBase + 16 * c + 4 * k), mon_model[c][k], "monitoring statistic");
+    end
+    foreach (DataCauses[i]) begin
+      @(negedge clk);
+      mon_charged = cell_count_t'((i == 0) ? NumCells : $urandom_range(NumCells));
+      read_expect(MonChargedAddr, 32'(mon_charged), "MON_CHARGED");
+    end
+    apb_write(MonChargedAddr, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    read_expect(MonChargedAddr, 32'(mon_charged), "MON_CHARGED after a write");
+    @(negedge clk);
+    mon_charged = '0;
+
+    // Destination rule, which applies only once a class is monitored
+    monitor_case(12'h108, 32'h6, 1'b0, "DEST_ENABLE 0x6 and no prescale");
+    monitor_case(12'(class_addr(2, 'h18)), 32'd5, 1'b1, "prescale 5 and MON_DEST 0 disabled");
+    monitor_case(MonDestAddr, 32'd1, 1'b0, "MON_DEST 1 enabled");
+    monitor_case(MonDestAddr, 32'd3, 1'b1, "MON_DEST 3 disabled");
+    monitor_case(MonDestAddr, 32'hFFFF_FFFE, 1'b0, "MON_DEST 2 from the low bits");
+    monitor_case(12'h108, 32'h0, 1'b1, "DEST_ENABLE zero and MON_DEST 2");
+    monitor_case(MonDestAddr, 32'd0, 1'b0, "DEST_ENABLE zero and MON_DEST 0");
+    monitor_case(12'(class_addr(2, 'h18)), 32'h0, 1'b0, "prescale back to 0");
+    monitor_case(MonDestAddr, 32'd3, 1'b0, "MON_DEST 3 with no prescale");
+    monitor_case(12'(class_addr(0, 'h18)), 32'hFFFF, 1'b1, "prescale 0xFFFF and MON_DEST 3");
+    monitor_case(12'h108, 32'hF, 1'b0, "every destination enabled");
+    monitor_case(MonQuantumAddr, 32'h1234_5678, 1'b0, "MON_QUANTUM written");
+
+    // Cap rule
+    monitor_case(MonCellsAddr, NumCells, 1'b0, "MON_CELLS equal to the cells");
+    monitor_case(MonCellsAddr, NumCells + 1, 1'b1, "MON_CELLS one above the cells");
+    monitor_case(MonCellsAddr, 32'hFFFF, 1'b1, "MON_CELLS of all ones");
+    monitor_case(MonCellsAddr, 0, 1'b0, "MON_CELLS zero");
+
+    // Rejected while not drained
+    set_drained(0);
+    repeat (2) @(posedge clk);
+    apb_write(MonCellsAddr, NumCells + 1, 4'hF, 1'b1);
+    apb_write(12'(class_addr(1, 'h18)), 32'h7, 4'hF, 1'b1);
+    global_model[5] += 2;
+    irq_model[0] = 1'b1;
+    read_expect(MonCellsAddr, 0, "MON_CELLS after a rejected write");
+    set_drained(1);
+    repeat (3) @(posedge clk);
+    #1;
+    check_active("after rejected monitoring writes");
+
+    // Back to the reset values
+    monitor_case(MonCellsAddr, NumCells / 8, 1'b0, "MON_CELLS reset value");
+    monitor_case(12'(class_addr(0, 'h18)), 0, 1'b0, "prescale of class 0 back to 0");
+    monitor_case(MonDestAddr, 0, 1'b0, "MON_DEST back to 0");
+    monitor_case(MonQuantumAddr, 16384, 1'b0, "MON_QUANTUM back");
+    apb_write(12'h00C, 32'h1, 4'h1, 1'b0);
+    irq_model[0] = 1'b0;
+
+    // Statistics of the choices, two slots of one class included
+    $display("tb_evb_csr: monitoring statistics");
+    apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+    repeat (4) @(posedge clk);
+    choices = '0;
+    choices.copied = 2'b11;
+    choices.cls = {class_t'(1), class_t'(1)};
+    choice_pulse(choices);
+    choices = '0;
+    choices.copied[0] = 1'b1;
+    choices.skip_charge[1] = 1'b1;
+    choices.cls = {class_t'(3), class_t'(3)};
+    choice_pulse(choices);
+    choices = '0;
+    choices.skip_queue = 2'b11;
+    choices.cls = {class_t'(0), class_t'(2)};
+    choice_pulse(choices);
+    repeat (4) @(posedge clk);
+    read_expect(12'(MonStatBase + 16 * 1), 2, "MON_COPIES of class 1");
+    read_expect(12'(MonStatBase + 16 * 3), 1, "MON_COPIES of class 3");
+    read_expect(12'(MonStatBase + 16 * 3 + 8), 1, "MON_SKIPS_CHARGE of class 3");
+    read_expect(12'(MonStatBase + 16 * 0 + 4), 1, "MON_SKIPS_QUEUE of class 0");
+    read_expect(12'(MonStatBase + 16 * 2 + 4), 1, "MON_SKIPS_QUEUE of class 2");
+    read_expect(12'(MonStatBase + 16 * 2), 0, "MON_COPIES of class 2");
+    for (int c = 0; c < NumClasses; c++) begin
+      apb_read(12'(MonStatBase + 16 * c + 12), data, error);
+      expect_equal($sformatf("pslverr of a read at 0x%0h", MonStatBase + 16 * c + 12), 64'(error),
+                   1);
+    end
+
+    // Copies sent are not events sent
+    $display("tb_evb_csr: EVENTS_SENT without copies");
+    @(negedge clk);
+    #2;
+    for (int d = 0; d < NumDests; d++) begin
+      egress_stat[d] = '0;
+      egress_stat[d].sent = 1'b1;
+      egress_stat[d].cls = class_t'(2);
+      egress_stat[d].copy = (d != 1);
+    end
+    @(negedge clk);
+    #2;
+    egress_stat = '0;
+    egress_stat[3].sent = 1'b1;
+    egress_stat[3].copy = 1'b1;
+    egress_stat[3].cls = class_t'(0);
+    @(negedge clk);
+    #2;
+    egress_stat = '0;
+    repeat (4) @(posedge clk);
+    read_expect(12'h500 + 32 * 2 + 4, 1, "EVENTS_SENT of class 2 with three copies beside it");
+    read_expect(12'h500 + 4, 0, "EVENTS_SENT of class 0 after a copy alone");
+
+    // Random choices, then a clear
+    pulses_on = 1;
+    repeat (500) @(posedge clk);
+    pulses_on = 0;
+    repeat (4) @(posedge clk);
+    read_counters("monitoring counting");
+    apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+    repeat (4) @(posedge clk);
+    read_counters("monitoring after clear");
+  endtask
+
   // Leak check pulses once on each entry to drained
   task automatic test_leak_check();
     int count_before;
@@ -1253,6 +1515,9 @@ module tb_evb_csr;
     end
     if (test == "all" || test == "window") begin
       test_out_of_window();
+    end
+    if (test == "all" || test == "monitor") begin
+      test_monitor();
     end
     if (test == "all" || test == "errq") begin
       test_error_queue();

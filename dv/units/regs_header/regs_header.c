@@ -55,6 +55,7 @@ static void build_table(void)
     for (w = 0; w < 4; w++) {
         add(EVB_REG_ERR_HEAD(w), 0, 0, "ERR_HEAD");
     }
+    add(EVB_REG_MON_CHARGED, 0, 0, "MON_CHARGED");
 
     /* Shadowed registers */
     add(EVB_REG_PORT_ENABLE, EVB_PORT_ENABLE_RESET, EVB_PORT_MASK_ALL, "PORT_ENABLE");
@@ -70,6 +71,9 @@ static void build_table(void)
     add(EVB_REG_HANDLES_XON, EVB_HANDLES_XON_RESET, EVB_HANDLES_MASK, "HANDLES_XON");
     add(EVB_REG_CAM_XOFF, EVB_CAM_XOFF_RESET, EVB_CAM_ENTRIES_MASK, "CAM_XOFF");
     add(EVB_REG_ID_WINDOW, EVB_ID_WINDOW_RESET, EVB_ID_WINDOW_MASK, "ID_WINDOW");
+    add(EVB_REG_MON_DEST, EVB_MON_DEST_RESET, EVB_MON_DEST_MASK, "MON_DEST");
+    add(EVB_REG_MON_CELLS, EVB_MON_CELLS_RESET, EVB_CELLS_MASK, "MON_CELLS");
+    add(EVB_REG_MON_QUANTUM, EVB_MON_QUANTUM_RESET, EVB_MON_QUANTUM_MASK, "MON_QUANTUM");
     for (c = 0; c < EVB_NUM_CLASSES; c++) {
         add(EVB_REG_CLASS_CTRL(c), EVB_CLASS_CTRL_RESET, class_ctrl_fields, "CLASS_CTRL");
         add(EVB_REG_EXPECTED_PORTS(c), EVB_EXPECTED_PORTS_RESET, EVB_PORT_MASK_ALL,
@@ -82,6 +86,8 @@ static void build_table(void)
             "RESERVED_CELLS");
         add(EVB_REG_QUANTUM_BYTES(c), EVB_QUANTUM_BYTES_RESET, EVB_QUANTUM_BYTES_MASK,
             "QUANTUM_BYTES");
+        add(EVB_REG_MON_PRESCALE(c), EVB_MON_PRESCALE_RESET, EVB_MON_PRESCALE_MASK,
+            "MON_PRESCALE");
     }
 
     /* Statistics, which are read-only */
@@ -112,6 +118,11 @@ static void build_table(void)
     add(EVB_REG_OUT_OF_ORDER_OPENS, 0, 0, "OUT_OF_ORDER_OPENS");
     add(EVB_REG_OUT_OF_ORDER_FULL, 0, 0, "OUT_OF_ORDER_FULL");
     add(EVB_REG_OUT_OF_WINDOW_FRAGS, 0, 0, "OUT_OF_WINDOW_FRAGS");
+    for (c = 0; c < EVB_NUM_CLASSES; c++) {
+        add(EVB_REG_MON_COPIES(c), 0, 0, "MON_COPIES");
+        add(EVB_REG_MON_SKIPS_QUEUE(c), 0, 0, "MON_SKIPS_QUEUE");
+        add(EVB_REG_MON_SKIPS_CHARGE(c), 0, 0, "MON_SKIPS_CHARGE");
+    }
     for (w = 0; w < EVB_NUM_BUSY_CAUSES; w++) {
         add(EVB_REG_BUSY_TIME(w), 0, 0, "BUSY_TIME");
     }
@@ -145,6 +156,24 @@ int regs_header_error_type(int index)
         return 0;
     }
     return (int)types[index];
+}
+
+/* Hand the header's offsets and reset values that the RTL package also
+ * names to the testbench, in the order the testbench lists them; returns -1
+ * past the end */
+int regs_header_package_value(int index)
+{
+    static const uint32_t values[] = {
+        EVB_REG_MON_CHARGED,     EVB_REG_MON_DEST,         EVB_REG_MON_CELLS,
+        EVB_REG_MON_QUANTUM,     EVB_REG_MON_PRESCALE(0),  EVB_REG_MON_PRESCALE(1),
+        EVB_REG_MON_COPIES(0),   EVB_REG_MON_COPIES(1),    EVB_MON_CELLS_RESET,
+        EVB_MON_QUANTUM_RESET,   EVB_REG_ID_WINDOW,        EVB_REG_QUANTUM_BYTES(0),
+        EVB_REG_OUT_OF_WINDOW_FRAGS, EVB_REG_ERR_HEAD(0),  EVB_REG_BUSY_TIME(0),
+    };
+    if (index < 0 || index >= (int)(sizeof(values) / sizeof(values[0]))) {
+        return -1;
+    }
+    return (int)values[index];
 }
 
 /* Hand the header's ID_WINDOW limits to the testbench: 0 for the smallest

@@ -12,6 +12,7 @@ module tb_evb_regs_header;
   import "DPI-C" function int regs_header_model_check();
   import "DPI-C" function int regs_header_error_type(input int index);
   import "DPI-C" function int regs_header_window_limit(input int which);
+  import "DPI-C" function int regs_header_package_value(input int index);
 
   logic clk;
   logic rst_n;
@@ -71,6 +72,7 @@ module tb_evb_regs_header;
       .leak_cells_i      ('0),
       .free_cells_i      (cell_count_t'(NumCells)),
       .cam_used_i        ('0),
+      .mon_charged_i     ('0),
       .busy_i            (1'b0),
       .busy_cause_i      ('0),
       .busy_time_i       ('0),
@@ -80,6 +82,7 @@ module tb_evb_regs_header;
       .link_ecc_i        ('0),
       .double_free_i     ('0),
       .egress_stat_i     ('0),
+      .mon_stat_i        ('0),
       .err_valid_i       ('0),
       .err_i             ('0),
       .error_queue_full_o(error_queue_full)
@@ -207,6 +210,40 @@ module tb_evb_regs_header;
       read_expect(12'(addr), after_ones, "after all ones");
     end
     repeat (5) @(posedge clk);
+
+    // Compare the header's offsets and reset values with the package
+    $display("tb_evb_regs_header: checking the header against the package");
+    begin
+      int unsigned package_values[$];
+      package_values = '{
+          int'(RegMonCharged),
+          int'(RegMonDest),
+          int'(RegMonCells),
+          int'(RegMonQuantum),
+          int'(RegClassBase + ClassMonPrescale),
+          int'(RegClassBase + ClassStride + ClassMonPrescale),
+          int'(RegMonStatBase),
+          int'(RegMonStatBase + MonStatStride),
+          MonCellsReset,
+          MonQuantumReset,
+          int'(RegIdWindow),
+          int'(RegClassBase + ClassQuantum),
+          int'(RegGlobalStatBase + 12'h28),
+          int'(RegErrHead),
+          int'(RegBusyTimeBase)
+      };
+      foreach (package_values[i]) begin
+        checks++;
+        if (regs_header_package_value(i) != package_values[i]) begin
+          fail($sformatf("header value %0d is 0x%0h, the package gives 0x%0h", i,
+                         regs_header_package_value(i), package_values[i]));
+        end
+      end
+      checks++;
+      if (regs_header_package_value(package_values.size()) != -1) begin
+        fail("the header lists more package values than the testbench");
+      end
+    end
 
     // Compare the header's record types with the ones the block writes
     $display("tb_evb_regs_header: checking the error record types");
