@@ -813,10 +813,11 @@ that:
    sizes`_). A place is free again once its copy starts to be sent.
 #. the copy's charge fits. The charge is the class's maximum event size (see
    `Admission`_). Added to ``MON_CHARGED`` it must not exceed ``MON_CELLS``,
-   it must not exceed the free shared cells (the cells of the shared pool
-   that no class uses), and after it every enabled lossless class must still
-   be able to reserve at least ``XOFF_CELLS`` + ``HEADROOM_CELLS`` cells (see
-   `BUSY`_). So a copy never raises BUSY cause 0 and never takes the cells
+   it must leave in the free shared cells (the cells of the shared pool that
+   no class uses) room for two events of the largest class maximum event
+   size, for the opens that admission may be deciding, and after it every
+   enabled lossless class must still be able to reserve at least
+   ``XOFF_CELLS`` + ``HEADROOM_CELLS`` cells (see `BUSY`_). So a copy never raises BUSY cause 0 and never takes the cells
    that the headroom keeps for accepts in flight, and while cause 0 is
    asserted every copy is skipped.
 
