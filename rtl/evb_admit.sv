@@ -44,6 +44,7 @@ module evb_admit
     input  cell_count_t [NumCommitSlots-1:0] mon_charge_cells_i,
     input  logic                             mon_return_valid_i,
     input  cell_count_t                      mon_return_cells_i,
+    input  cell_count_t                      mon_leak_cells_i,
     output cell_count_t                      mon_charged_o,
 
     // Class credits of fragments read with the keep bit

@@ -159,6 +159,7 @@ module evb_top
   cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
   logic mon_return_valid;
   cell_count_t mon_return_cells;
+  cell_count_t mon_leak_cells;
   cell_count_t mon_charged;
   mon_stat_t mon_stat;
   logic [NumDests-1:0] credit_valid;
@@ -469,6 +470,7 @@ module evb_top
       .mon_charge_cells_i   (mon_charge_cells),
       .mon_return_valid_i   (mon_return_valid),
       .mon_return_cells_i   (mon_return_cells),
+      .mon_leak_cells_i     (mon_leak_cells),
       .mon_charged_o        (mon_charged),
       .credit_valid_i       (credit_valid),
       .credit_i             (credit),
@@ -610,6 +612,9 @@ module evb_top
       .err_i             (err),
       .error_queue_full_o(error_queue_full)
   );
+
+  // Leaked cells of release walks are not reported yet
+  assign mon_leak_cells = '0;
 
   // BUSY comes straight from its register, which the reset sets
   assign busy_o = busy;
