@@ -50,6 +50,7 @@ rtl/evb_sched_commit.sv
 rtl/evb_sched_dispatch.sv
 rtl/evb_sched_release.sv
 rtl/evb_sched.sv
+rtl/evb_pair_fifo.sv
 rtl/evb_egress_walk.sv
 rtl/evb_egress.sv
 rtl/evb_error_queue.sv

@@ -21,12 +21,14 @@ module evb_buffer
     input  bank_count_t [NumBanks-1:0] alloc_bank_free_i,
     output bank_mask_t                 alloc_take_o,
 
-    // Cell reads from the egresses
-    input  logic         [NumDests-1:0] rd_valid_i,
-    input  cell_read_t   [NumDests-1:0] rd_i,
-    output logic         [NumDests-1:0] rd_ready_o,
-    output logic         [NumDests-1:0] rd_return_valid_o,
-    output cell_return_t [NumDests-1:0] rd_return_o,
+    // Cell reads from the egresses, two lanes each in issue order
+    input  logic         [NumDests-1:0][NumReadSlots-1:0] rd_valid_i,
+    input  cell_read_t   [NumDests-1:0][NumReadSlots-1:0] rd_i,
+    output logic         [NumDests-1:0][NumReadSlots-1:0] rd_ready_o,
+    output logic         [NumDests-1:0][NumReadSlots-1:0] rd_link_valid_o,
+    output cell_link_t   [NumDests-1:0][NumReadSlots-1:0] rd_link_o,
+    output logic         [NumDests-1:0][NumReadSlots-1:0] rd_return_valid_o,
+    output cell_return_t [NumDests-1:0][NumReadSlots-1:0] rd_return_o,
 
     // Link reads alongside
     output logic       [NumReadSlots-1:0] link_rd_valid_o,
@@ -50,8 +52,10 @@ module evb_buffer
   localparam int unsigned CheckW = CodeWordW - DataWordW;
 
   // Cycles from a grant to its return: issue, the three cycles of the RAM,
-  // and the read data and return registers
+  // and the read data and return registers. The link leaves from the read
+  // data register, a cycle ahead.
   localparam int unsigned ReturnLatency = 6;
+  localparam int unsigned LinkLatency = ReturnLatency - 1;
 
   typedef logic [CellCodeW-1:0] cell_code_t;
   typedef logic [DestIndexW-1:0] dest_index_t;
@@ -105,24 +109,30 @@ module evb_buffer
   cell_data_t [NumReadSlots-1:0] decoded;
   logic [NumReadSlots-1:0][CodeWords-1:0] word_single;
   logic [NumReadSlots-1:0][CodeWords-1:0] word_double;
-  logic [NumDests-1:0] return_valid_q;
-  cell_data_t [NumDests-1:0] return_data_q;
-  cell_addr_t [NumDests-1:0] return_next_q;
-  logic [NumDests-1:0] data_error_q;
-  logic [NumDests-1:0] link_error_q;
+  logic [NumReadSlots-1:0] return_valid_q;
+  dest_index_t [NumReadSlots-1:0] return_dest_q;
+  cell_return_t [NumReadSlots-1:0] return_q;
+  cell_data_t [NumReadSlots-1:0] return_data_q;
+  logic [NumReadSlots-1:0] data_error_q;
+  logic [NumReadSlots-1:0] link_error_q;
+  logic [NumDests-1:0][NumReadSlots-1:0] return_hit;
+  cell_link_t [NumReadSlots-1:0] code_link;
+  logic [NumDests-1:0][NumReadSlots-1:0] link_hit;
   ecc_stat_t ecc_stat_q;
 
   // List the banks the egresses ask for, and those of them the reads may be
   // granted. The writes chosen in this cycle share the bank cycle of these
-  // reads, so they keep out of every bank a read may take.
+  // reads, so they keep out of every bank a read may take, in either lane.
   always_comb begin
     request_banks = '0;
     read_banks    = '0;
     for (int unsigned e = 0; e < NumDests; e++) begin
-      if (rd_valid_i[e]) begin
-        request_banks[rd_i[e].addr.bank] = 1'b1;
-        if (!read_blocked[rd_i[e].addr.bank]) begin
-          read_banks[rd_i[e].addr.bank] = 1'b1;
+      for (int unsigned l = 0; l < NumReadSlots; l++) begin
+        if (rd_valid_i[e][l]) begin
+          request_banks[rd_i[e][l].addr.bank] = 1'b1;
+          if (!read_blocked[rd_i[e][l].addr.bank]) begin
+            read_banks[rd_i[e][l].addr.bank] = 1'b1;
+          end
         end
       end
     end
@@ -311,22 +321,21 @@ module evb_buffer
     end
   end
 
-  // Register each corrected cell at the egress that read it
+  // Register each corrected cell in its slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       return_valid_q <= '0;
-      return_next_q  <= '0;
+      return_dest_q  <= '0;
       data_error_q   <= '0;
       link_error_q   <= '0;
       ecc_stat_q     <= '0;
     end else begin
-      return_valid_q <= '0;
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
+        return_valid_q[s] <= code_valid_q[s];
         if (code_valid_q[s]) begin
-          return_valid_q[code_dest_q[s]] <= 1'b1;
-          return_next_q[code_dest_q[s]]  <= code_link_q[s].next;
-          data_error_q[code_dest_q[s]]   <= (word_double[s] != '0);
-          link_error_q[code_dest_q[s]]   <= !code_chain_end_q[s] && code_link_q[s].uncorrectable;
+          return_dest_q[s] <= code_dest_q[s];
+          data_error_q[s]  <= (word_double[s] != '0);
+          link_error_q[s]  <= code_link[s].link_error;
         end
         ecc_stat_q.corrected[s]     <= code_valid_q[s] && (word_single[s] != '0);
         ecc_stat_q.uncorrectable[s] <= code_valid_q[s] && (word_double[s] != '0);
@@ -343,20 +352,42 @@ module evb_buffer
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumReadSlots; s++) begin
       if (code_valid_q[s]) begin
-        return_data_q[code_dest_q[s]] <= decoded[s];
+        return_data_q[s] <= decoded[s];
       end
     end
   end
 
+  // Hand each egress its links and returns in lane order. Two reads of one
+  // egress were granted in slot order, so slot 0 holds the older of two.
   always_comb begin
-    for (int unsigned e = 0; e < NumDests; e++) begin
-      rd_return_valid_o[e] = return_valid_q[e];
-      rd_return_o[e] = '{
-          data: return_data_q[e],
-          next: return_next_q[e],
-          data_error: data_error_q[e],
-          link_error: link_error_q[e]
+    for (int unsigned s = 0; s < NumReadSlots; s++) begin
+      code_link[s] = '{
+          next: code_link_q[s].next,
+          link_error: !code_chain_end_q[s] && code_link_q[s].uncorrectable
       };
+      return_q[s] = '{
+          data: return_data_q[s],
+          data_error: data_error_q[s],
+          link_error: link_error_q[s]
+      };
+    end
+    for (int unsigned e = 0; e < NumDests; e++) begin
+      for (int unsigned s = 0; s < NumReadSlots; s++) begin
+        link_hit[e][s] = code_valid_q[s] && (code_dest_q[s] == dest_index_t'(e));
+      end
+      rd_link_valid_o[e][0] = link_hit[e] != '0;
+      rd_link_valid_o[e][1] = link_hit[e] == '1;
+      rd_link_o[e][0] = link_hit[e][0] ? code_link[0] : code_link[1];
+      rd_link_o[e][1] = code_link[1];
+    end
+    for (int unsigned e = 0; e < NumDests; e++) begin
+      for (int unsigned s = 0; s < NumReadSlots; s++) begin
+        return_hit[e][s] = return_valid_q[s] && (return_dest_q[s] == dest_index_t'(e));
+      end
+      rd_return_valid_o[e][0] = return_hit[e] != '0;
+      rd_return_valid_o[e][1] = return_hit[e] == '1;
+      rd_return_o[e][0] = return_hit[e][0] ? return_q[0] : return_q[1];
+      rd_return_o[e][1] = return_q[1];
     end
   end
 
@@ -392,13 +423,14 @@ module evb_buffer
     `EVB_ASSERT(KeptReadNeverFrees, grant_valid[s] && grant_read[s].keep |-> ##3 !free_valid_o[s])
     `EVB_ASSERT(ReadFreesUnlessKept, grant_valid[s] && !grant_read[s].keep |-> ##3 free_valid_o[s])
   end
-  `EVB_ASSERT(ReturnsNeverCollide, (code_valid_q == '1) |-> (code_dest_q[0] != code_dest_q[1]))
+  `EVB_ASSERT(SharedReturnsInLaneOrder, (grant_valid == '1) && (grant_dest[0] == grant_dest[1]) |->
+                                        rd_ready_o[grant_dest[0]] == '1)
 
 `ifndef SYNTHESIS
   // Check that every grant returns after the fixed latency, so that each
   // egress sees its returns in issue order
-  logic [NumDests-1:0] granted;
-  logic [ReturnLatency-1:0][NumDests-1:0] granted_q;
+  logic [NumDests-1:0][NumReadSlots-1:0] granted;
+  logic [ReturnLatency-1:0][NumDests-1:0][NumReadSlots-1:0] granted_q;
 
   assign granted = rd_valid_i & rd_ready_o;
 
@@ -410,11 +442,13 @@ module evb_buffer
     end
   end
 
+  `EVB_ASSERT(LinkAfterFixedLatency, rd_link_valid_o == granted_q[LinkLatency-1])
   `EVB_ASSERT(ReturnAfterFixedLatency, rd_return_valid_o == granted_q[ReturnLatency-1])
 `endif
 
   `EVB_COVER(GuardedWrite, guard && (alloc_take_o != '0))
   `EVB_COVER(TwoReadsTwoWrites, (grant_valid == '1) && ($countones(alloc_take_o) == 2))
+  `EVB_COVER(PairToOneEgress, (return_valid_q == '1) && (return_dest_q[0] == return_dest_q[1]))
   `EVB_COVER(Corrected, ecc_stat_o.corrected != '0)
   `EVB_COVER(Uncorrectable, ecc_stat_o.uncorrectable != '0)
   `EVB_COVER(KeptRead, (wait_q[0].valid && wait_q[0].keep) || (wait_q[1].valid && wait_q[1].keep))

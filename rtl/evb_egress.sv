@@ -24,12 +24,14 @@ module evb_egress
     input  logic    desc_return_valid_i,
     input  desc_t   desc_return_i,
 
-    // Cell reads
-    output logic         rd_valid_o,
-    output cell_read_t   rd_o,
-    input  logic         rd_ready_i,
-    input  logic         rd_return_valid_i,
-    input  cell_return_t rd_return_i,
+    // Cell reads, two lanes in issue order
+    output logic         [NumReadSlots-1:0] rd_valid_o,
+    output cell_read_t   [NumReadSlots-1:0] rd_o,
+    input  logic         [NumReadSlots-1:0] rd_ready_i,
+    input  logic         [NumReadSlots-1:0] rd_link_valid_i,
+    input  cell_link_t   [NumReadSlots-1:0] rd_link_i,
+    input  logic         [NumReadSlots-1:0] rd_return_valid_i,
+    input  cell_return_t [NumReadSlots-1:0] rd_return_i,
 
     // Event stream
     output beat_t      m_tdata_o,
@@ -249,6 +251,8 @@ module evb_egress
       .rd_valid_o         (rd_valid_o),
       .rd_o               (rd_o),
       .rd_ready_i         (rd_ready_i),
+      .rd_link_valid_i    (rd_link_valid_i),
+      .rd_link_i          (rd_link_i),
       .rd_return_valid_i  (rd_return_valid_i),
       .rd_return_i        (rd_return_i),
       .frag_valid_o       (frag_valid),

@@ -6,6 +6,7 @@ module evb_egress_walk
   import evb_pkg::*;
 #(
     parameter int unsigned ReturnDepth = 8,
+    parameter int unsigned RequestDepth = 4,
     parameter int unsigned TagDepth = 8,
     parameter int unsigned DescDepth = 4,
     parameter int unsigned FragDepth = 8
@@ -29,12 +30,14 @@ module evb_egress_walk
     input  logic    desc_return_valid_i,
     input  desc_t   desc_return_i,
 
-    // Cell reads
-    output logic         rd_valid_o,
-    output cell_read_t   rd_o,
-    input  logic         rd_ready_i,
-    input  logic         rd_return_valid_i,
-    input  cell_return_t rd_return_i,
+    // Cell reads, the oldest in lane 0
+    output logic         [NumReadSlots-1:0] rd_valid_o,
+    output cell_read_t   [NumReadSlots-1:0] rd_o,
+    input  logic         [NumReadSlots-1:0] rd_ready_i,
+    input  logic         [NumReadSlots-1:0] rd_link_valid_i,
+    input  cell_link_t   [NumReadSlots-1:0] rd_link_i,
+    input  logic         [NumReadSlots-1:0] rd_return_valid_i,
+    input  cell_return_t [NumReadSlots-1:0] rd_return_i,
 
     // Fragments in output order
     output logic  frag_valid_o,
@@ -136,6 +139,9 @@ module evb_egress_walk
   logic issue_read;
   logic issue_step;
   logic issue_chain_end;
+  logic [NumReadSlots-1:0] return_link;
+  logic [NumReadSlots-1:0] link_back_lane;
+  cell_link_t link_back_return;
   logic last_cell;
   logic last_read;
   logic load_frag;
@@ -159,33 +165,32 @@ module evb_egress_walk
   logic tag_valid;
   logic tag_zero;
   logic tag_empty;
-  logic request_push_ready;
+  logic [NumReadSlots-1:0] request_push_ready;
   logic request_empty;
   request_t request_in;
-  request_t request_head;
-  logic inflight_push_ready;
-  logic inflight_valid;
+  request_t [NumReadSlots-1:0] request_head;
+  logic [NumReadSlots-1:0] granted;
+  inflight_t [NumReadSlots-1:0] inflight_in;
+  logic [NumReadSlots-1:0] inflight_push_ready;
+  logic [NumReadSlots-1:0] inflight_valid;
   logic inflight_empty;
-  inflight_t inflight_head;
-  logic data_push_ready;
-  return_entry_t data_in;
-  return_entry_t data_head;
-  logic data_valid;
+  inflight_t [NumReadSlots-1:0] inflight_head;
+  logic [NumReadSlots-1:0] data_push_ready;
+  return_entry_t [NumReadSlots-1:0] data_in;
+  return_entry_t [NumReadSlots-1:0] data_head;
+  logic [NumReadSlots-1:0] data_valid;
   logic data_empty;
   logic cell_pop;
 
   // Fill levels the credits already cover
   logic [$clog2(FragDepth + 1)-1:0] frag_count_unused;
   logic [$clog2(TagDepth + 1)-1:0] tag_count_unused;
-  logic [1:0] request_count_unused;
+  logic [$clog2(RequestDepth + 1)-1:0] request_count_unused;
   logic [$clog2(ReturnDepth + 1)-1:0] inflight_count_unused;
   logic [$clog2(ReturnDepth + 1)-1:0] data_count_unused;
   logic desc_full_unused;
   logic frag_full_unused;
   logic tag_full_unused;
-  logic request_full_unused;
-  logic inflight_full_unused;
-  logic data_full_unused;
   logic unused;
 
   // Pick the lowest port still to fetch and still to return
@@ -266,17 +271,26 @@ module evb_egress_walk
 
   // Walk the four chains of the current fragment in cell order. A link that returns for the chain
   // whose turn it is issues at once, which keeps four chains ahead of the output at the buffer's
-  // return latency.
+  // return latency. The links come a cycle ahead of the data, and two links in one cycle belong to
+  // two chains.
   assign issue_chain = chain_t'(cell_index_q);
-  assign link_back = rd_return_valid_i && !inflight_head.chain_end &&
-      (inflight_head.chain == issue_chain);
-  assign issue_addr = link_back ? rd_return_i.next : chain_addr_q[issue_chain];
-  assign issue_ready = link_back ? !rd_return_i.link_error : chain_ready_q[issue_chain];
-  assign issue_broken = link_back ? rd_return_i.link_error : chain_broken_q[issue_chain];
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumReadSlots; l++) begin
+      return_link[l] = rd_link_valid_i[l] && !inflight_head[l].chain_end;
+      link_back_lane[l] = return_link[l] && (inflight_head[l].chain == issue_chain);
+    end
+  end
+
+  assign link_back = link_back_lane != '0;
+  assign link_back_return = link_back_lane[1] ? rd_link_i[1] : rd_link_i[0];
+  assign issue_addr = link_back ? link_back_return.next : chain_addr_q[issue_chain];
+  assign issue_ready = link_back ? !link_back_return.link_error : chain_ready_q[issue_chain];
+  assign issue_broken = link_back ? link_back_return.link_error : chain_broken_q[issue_chain];
   assign issue_zero = frag_active_q && (dead_q || issue_broken) && tag_push_ready;
   assign credit_ok = credits_q < CreditW'(ReturnDepth);
   assign issue_read = frag_active_q && !dead_q && !issue_broken && issue_ready && credit_ok &&
-      tag_push_ready && request_push_ready;
+      tag_push_ready && request_push_ready[0];
   assign issue_step = issue_zero || issue_read;
   assign last_cell = (cell_index_q + 1'b1) == cell_total_q;
   assign last_read = issue_read && last_cell;
@@ -344,11 +358,13 @@ module evb_egress_walk
           dead_q <= 1'b1;
         end
 
-        // Follow the link of a returned cell that is not its chain's last
-        if (rd_return_valid_i && !inflight_head.chain_end) begin
-          chain_addr_q[inflight_head.chain]   <= rd_return_i.next;
-          chain_ready_q[inflight_head.chain]  <= !rd_return_i.link_error;
-          chain_broken_q[inflight_head.chain] <= rd_return_i.link_error;
+        // Follow the link of each returned cell that is not its chain's last
+        for (int unsigned l = 0; l < NumReadSlots; l++) begin
+          if (return_link[l]) begin
+            chain_addr_q[inflight_head[l].chain]   <= rd_link_i[l].next;
+            chain_ready_q[inflight_head[l].chain]  <= !rd_link_i[l].link_error;
+            chain_broken_q[inflight_head[l].chain] <= rd_link_i[l].link_error;
+          end
         end
 
         // Clear the chain just read, also when its link came back this cycle
@@ -417,51 +433,60 @@ module evb_egress_walk
       .empty_o     (tag_empty)
   );
 
-  // Hold the read until the buffer grants it
-  evb_fifo #(
+  // Hold the reads until the buffer grants them, offering the two oldest
+  evb_pair_fifo #(
       .Width(RequestW),
-      .Depth(2)
+      .Depth(RequestDepth)
   ) u_request_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(issue_read),
+      .push_valid_i({1'b0, issue_read}),
       .push_ready_o(request_push_ready),
-      .push_data_i (request_in),
+      .push_data_i ({request_in, request_in}),
       .pop_valid_o (rd_valid_o),
       .pop_ready_i (rd_ready_i),
       .pop_data_o  (request_head),
       .count_o     (request_count_unused),
-      .full_o      (request_full_unused),
       .empty_o     (request_empty)
   );
 
-  assign rd_o = request_head.read;
+  // Remember the chain of every granted read until its link returns
+  always_comb begin
+    for (int unsigned l = 0; l < NumReadSlots; l++) begin
+      rd_o[l] = request_head[l].read;
+      granted[l] = rd_valid_o[l] && rd_ready_i[l];
+      inflight_in[l] = '{chain: request_head[l].chain, chain_end: request_head[l].read.chain_end};
+    end
+  end
 
-  // Remember the chain of every granted read until it returns
-  evb_fifo #(
+  evb_pair_fifo #(
       .Width(InflightW),
       .Depth(ReturnDepth)
   ) u_inflight_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(rd_valid_o && rd_ready_i),
+      .push_valid_i(granted),
       .push_ready_o(inflight_push_ready),
-      .push_data_i (inflight_t'{chain: request_head.chain, chain_end: request_head.read.chain_end}),
+      .push_data_i (inflight_in),
       .pop_valid_o (inflight_valid),
-      .pop_ready_i (rd_return_valid_i),
+      .pop_ready_i (rd_link_valid_i),
       .pop_data_o  (inflight_head),
       .count_o     (inflight_count_unused),
-      .full_o      (inflight_full_unused),
       .empty_o     (inflight_empty)
   );
 
-  // Keep returned cells until the framing has sent both halves
-  assign data_in = '{
-          error: rd_return_i.data_error || (rd_return_i.link_error && !inflight_head.chain_end),
-          data: rd_return_i.data
+  // Keep returned cells until the framing has sent both halves. The buffer reports no link error
+  // for the last cell of a chain.
+  always_comb begin
+    for (int unsigned l = 0; l < NumReadSlots; l++) begin
+      data_in[l] = '{
+          error: rd_return_i[l].data_error || rd_return_i[l].link_error,
+          data: rd_return_i[l].data
       };
+    end
+  end
 
-  evb_fifo #(
+  evb_pair_fifo #(
       .Width(ReturnW),
       .Depth(ReturnDepth)
   ) u_data_fifo (
@@ -471,17 +496,16 @@ module evb_egress_walk
       .push_ready_o(data_push_ready),
       .push_data_i (data_in),
       .pop_valid_o (data_valid),
-      .pop_ready_i (cell_pop && !tag_zero),
+      .pop_ready_i ({1'b0, cell_pop && !tag_zero}),
       .pop_data_o  (data_head),
       .count_o     (data_count_unused),
-      .full_o      (data_full_unused),
       .empty_o     (data_empty)
   );
 
-  assign cell_valid_o = tag_valid && (tag_zero || data_valid);
+  assign cell_valid_o = tag_valid && (tag_zero || data_valid[0]);
   assign cell_zero_o = tag_zero;
-  assign cell_data_o = data_head.data;
-  assign cell_error_o = !tag_zero && data_head.error;
+  assign cell_data_o = data_head[0].data;
+  assign cell_error_o = !tag_zero && data_head[0].error;
   assign cell_pop = cell_valid_o && cell_ready_i;
 
   // Count reads from issue until their cell leaves, so returns always fit
@@ -499,7 +523,7 @@ module evb_egress_walk
   /* verilator lint_off UNUSEDSIGNAL */
   assign unused = ^{frag_count_unused, tag_count_unused, request_count_unused,
                     inflight_count_unused, data_count_unused, desc_full_unused, frag_full_unused,
-                    tag_full_unused, request_full_unused, inflight_full_unused, data_full_unused};
+                    tag_full_unused, data_valid[1], data_head[1], request_push_ready[1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The next event may start once every descriptor of this one has returned
@@ -512,13 +536,18 @@ module evb_egress_walk
   `EVB_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable
                             (desc_rd_port_o) && $stable(desc_rd_handle_o))
   `EVB_ASSERT(DescReturnExpected, desc_return_valid_i |-> (desc_pending_q != '0) && desc_push_ready)
-  `EVB_ASSERT(CellReadHeld, rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_o))
-  `EVB_ASSERT(ReturnExpected, rd_return_valid_i |-> inflight_valid && data_push_ready)
-  `EVB_ASSERT(InflightFits, (rd_valid_o && rd_ready_i) |-> inflight_push_ready)
+  `EVB_ASSERT(CellReadHeld, rd_valid_o[0] && !rd_ready_i[0] |=> rd_valid_o[0] && $stable(rd_o[0]))
+  `EVB_ASSERT(NextGrantedWithHead, rd_ready_i[1] |-> rd_ready_i[0])
+  `EVB_ASSERT(NextLinkWithHead, rd_link_valid_i[1] |-> rd_link_valid_i[0])
+  `EVB_ASSERT(NextReturnWithHead, rd_return_valid_i[1] |-> rd_return_valid_i[0])
+  `EVB_ASSERT(LinkExpected, (rd_link_valid_i & ~inflight_valid) == '0)
+  `EVB_ASSERT(ReturnFits, (rd_return_valid_i & ~data_push_ready) == '0)
+  `EVB_ASSERT(InflightFits, (granted & ~inflight_push_ready) == '0)
+  `EVB_ASSERT(TwoLinksTwoChains, (return_link == '1) |-> inflight_head[0].chain != inflight_head[1]
+                                 .chain)
   `EVB_ASSERT(CreditsInRange, credits_q <= CreditW'(ReturnDepth))
   `EVB_ASSERT(StartWhenFetched, start_i |-> ready_o && (desc_pending_q == '0))
-  `EVB_ASSERT(LinkOnlyInOwnFragment,
-              rd_return_valid_i && !inflight_head.chain_end |-> frag_active_q || dead_q)
+  `EVB_ASSERT(LinkOnlyInOwnFragment, (return_link != '0) |-> frag_active_q || dead_q)
   `EVB_ASSERT(
       ChainReadyOnlyBeforeEnd,
       frag_active_q && !dead_q |-> !(chain_ready_q[issue_chain] && chain_broken_q[issue_chain]))
@@ -553,6 +582,8 @@ module evb_egress_walk
 
   `EVB_COVER(KeptFragmentCreditedAfterEarlyEnd, frag_credit && issue_zero)
   `EVB_COVER(EmptyKeptFragmentCredited, empty_credit)
+  `EVB_COVER(TwoLinksOneCycle, rd_link_valid_i == '1)
   `EVB_ASSERT_INIT(ReturnDepthFitsChains, ReturnDepth >= NumChains)
+  `EVB_ASSERT_INIT(RequestsCoverChains, RequestDepth >= NumChains)
 
 endmodule

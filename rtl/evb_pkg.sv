@@ -297,9 +297,14 @@ package evb_pkg;
     class_t     cls;
   } cell_read_t;
 
+  // Link of a read cell, returned a cycle ahead of its data
+  typedef struct packed {
+    cell_addr_t next;
+    logic       link_error;
+  } cell_link_t;
+
   typedef struct packed {
     cell_data_t data;
-    cell_addr_t next;
     logic       data_error;
     logic       link_error;
   } cell_return_t;

@@ -180,11 +180,13 @@ module evb_top
   logic [NumDests-1:0] desc_rd_ready;
   logic [NumDests-1:0] desc_return_valid;
   desc_t [NumDests-1:0] desc_return;
-  logic [NumDests-1:0] rd_valid;
-  cell_read_t [NumDests-1:0] rd;
-  logic [NumDests-1:0] rd_ready;
-  logic [NumDests-1:0] rd_return_valid;
-  cell_return_t [NumDests-1:0] rd_return;
+  logic [NumDests-1:0][NumReadSlots-1:0] rd_valid;
+  cell_read_t [NumDests-1:0][NumReadSlots-1:0] rd;
+  logic [NumDests-1:0][NumReadSlots-1:0] rd_ready;
+  logic [NumDests-1:0][NumReadSlots-1:0] rd_link_valid;
+  cell_link_t [NumDests-1:0][NumReadSlots-1:0] rd_link;
+  logic [NumDests-1:0][NumReadSlots-1:0] rd_return_valid;
+  cell_return_t [NumDests-1:0][NumReadSlots-1:0] rd_return;
   logic [NumDests-1:0] egress_idle;
   egress_stat_t [NumDests-1:0] egress_stat;
 
@@ -337,6 +339,8 @@ module evb_top
       .rd_valid_i       (rd_valid),
       .rd_i             (rd),
       .rd_ready_o       (rd_ready),
+      .rd_link_valid_o  (rd_link_valid),
+      .rd_link_o        (rd_link),
       .rd_return_valid_o(rd_return_valid),
       .rd_return_o      (rd_return),
       .link_rd_valid_o  (link_rd_valid),
@@ -547,6 +551,8 @@ module evb_top
         .rd_valid_o         (rd_valid[d]),
         .rd_o               (rd[d]),
         .rd_ready_i         (rd_ready[d]),
+        .rd_link_valid_i    (rd_link_valid[d]),
+        .rd_link_i          (rd_link[d]),
         .rd_return_valid_i  (rd_return_valid[d]),
         .rd_return_i        (rd_return[d]),
         .m_tdata_o          (evt_tdata_o[d]),

@@ -84,11 +84,13 @@ module tb_evb_buffer;
   bank_mask_t take;
 
   // Egress reads
-  logic [NumDests-1:0] rd_valid;
-  cell_read_t [NumDests-1:0] rd;
-  logic [NumDests-1:0] rd_ready;
-  logic [NumDests-1:0] ret_valid;
-  cell_return_t [NumDests-1:0] ret;
+  logic [NumDests-1:0][NumReadSlots-1:0] rd_valid;
+  cell_read_t [NumDests-1:0][NumReadSlots-1:0] rd;
+  logic [NumDests-1:0][NumReadSlots-1:0] rd_ready;
+  logic [NumDests-1:0][NumReadSlots-1:0] link_valid;
+  cell_link_t [NumDests-1:0][NumReadSlots-1:0] link;
+  logic [NumDests-1:0][NumReadSlots-1:0] ret_valid;
+  cell_return_t [NumDests-1:0][NumReadSlots-1:0] ret;
 
   // Links
   logic [NumReadSlots-1:0] link_rd_valid;
@@ -123,12 +125,14 @@ module tb_evb_buffer;
   int pend_cycle[NumPorts][$];
   int offer_cycle[NumPorts];
   expect_t exp_q[NumDests][$];
+  expect_t link_exp_q[NumDests][$];
+  int link_cycle_q[NumDests][$];
   free_expect_t free_q[$];
   link_expect_t link_q[$];
   link_issue_t issue_q[$];
   inject_t inject_q[$];
   bit fired_wr[NumPorts];
-  bit fired_rd[NumDests];
+  int fired_rd[NumDests];
   bit forced[NumBanks];
   cell_code_t force_value[NumBanks];
 
@@ -167,6 +171,7 @@ module tb_evb_buffer;
   int leak_pulses;
   int leak_last_cells;
   int two_frees_one_bank;
+  int pairs_granted;
   int bank_writes[NumBanks];
   int bank_reads[NumBanks];
 
@@ -185,6 +190,8 @@ module tb_evb_buffer;
       .rd_valid_i       (rd_valid),
       .rd_i             (rd),
       .rd_ready_o       (rd_ready),
+      .rd_link_valid_o  (link_valid),
+      .rd_link_o        (link),
       .rd_return_valid_o(ret_valid),
       .rd_return_o      (ret),
       .link_rd_valid_o  (link_rd_valid),
@@ -408,18 +415,51 @@ module tb_evb_buffer;
       end
     end
 
+    // Compare the links, which come a cycle ahead of their cells, in issue order
+    for (int e = 0; e < NumDests; e++) begin
+      expect_true(link_valid[e][1] -> link_valid[e][0], $sformatf(
+                  "egress %0d got a link in lane 1 alone", e));
+      for (int l = 0; l < NumReadSlots; l++) begin
+        if (link_valid[e][l]) begin
+          if (link_exp_q[e].size() == 0) begin
+            fail($sformatf("egress %0d got a link it did not ask for", e));
+          end else begin
+            expect_t x;
+            x = link_exp_q[e].pop_front();
+            link_cycle_q[e].push_back(now);
+            expect_true(x.chain_end || link[e][l].next == x.next, $sformatf(
+                        "egress %0d cell %0d link differs", e, x.addr));
+            expect_true(link[e][l].link_error == (x.link_unc && !x.chain_end), $sformatf(
+                        "egress %0d cell %0d early link_error %0b", e, x.addr, link[e][l].link_error));
+          end
+        end
+      end
+    end
+
     // Compare the read returns in issue order
     corrected_now = 0;
     uncorrectable_now = 0;
     for (int e = 0; e < NumDests; e++) begin
-      if (ret_valid[e]) begin
+      expect_true(ret_valid[e][1] -> ret_valid[e][0], $sformatf(
+                  "egress %0d got a return in lane 1 alone", e));
+      for (int l = 0; l < NumReadSlots; l++) begin
+      if (ret_valid[e][l]) begin
         if (exp_q[e].size() == 0) begin
           fail($sformatf("egress %0d got a return it did not ask for", e));
         end else begin
           expect_t x;
           cell_data_t diff;
           x = exp_q[e].pop_front();
-          diff = ret[e].data ^ x.data;
+          diff = ret[e][l].data ^ x.data;
+          if (link_cycle_q[e].size() == 0) begin
+            fail($sformatf("egress %0d cell %0d returned without its link", e, x.addr));
+          end else begin
+            int link_cycle;
+            link_cycle = link_cycle_q[e].pop_front();
+            expect_true(now - link_cycle == 1, $sformatf(
+                        "egress %0d cell %0d returned %0d cycles after its link", e, x.addr,
+                        now - link_cycle));
+          end
           if (x.inject == InjectDouble) begin
             diff[x.inject_word*64+:64] = '0;
             uncorrectable_now++;
@@ -431,12 +471,10 @@ module tb_evb_buffer;
             uncorrectable_now++;
           end
           expect_true(diff == '0, $sformatf("egress %0d cell %0d data differs", e, x.addr));
-          expect_true(ret[e].data_error == (x.inject == InjectDouble), $sformatf(
-                      "egress %0d cell %0d data_error %0b", e, x.addr, ret[e].data_error));
-          expect_true(ret[e].next == x.next, $sformatf("egress %0d cell %0d link differs", e, x.addr
-                      ));
-          expect_true(ret[e].link_error == (x.link_unc && !x.chain_end), $sformatf(
-                      "egress %0d cell %0d link_error %0b", e, x.addr, ret[e].link_error));
+          expect_true(ret[e][l].data_error == (x.inject == InjectDouble), $sformatf(
+                      "egress %0d cell %0d data_error %0b", e, x.addr, ret[e][l].data_error));
+          expect_true(ret[e][l].link_error == (x.link_unc && !x.chain_end), $sformatf(
+                      "egress %0d cell %0d link_error %0b", e, x.addr, ret[e][l].link_error));
           if (now - x.issue_cycle > return_latency_max) begin
             return_latency_max = now - x.issue_cycle;
           end
@@ -448,6 +486,7 @@ module tb_evb_buffer;
             readable.push_back(x.addr);
           end
         end
+      end
       end
     end
 
@@ -546,21 +585,27 @@ module tb_evb_buffer;
       end
     end
 
-    // Ask for reads
+    // Ask for reads, two at most per egress, moving the second up when the
+    // first alone was granted
     for (int e = 0; e < NumDests; e++) begin
-      if (fired_rd[e]) begin
-        rd_valid[e] = 1'b0;
-        fired_rd[e] = 1'b0;
+      if (fired_rd[e] == 2) begin
+        rd_valid[e] = '0;
+      end else if (fired_rd[e] == 1) begin
+        rd_valid[e] = {1'b0, rd_valid[e][1]};
+        rd[e][0] = rd[e][1];
       end
-      if (!rd_valid[e] && $urandom_range(99) < read_pct) begin
-        int addr;
-        addr = take_cell(readable, read_bank, -1);
-        if (addr >= 0) begin
-          rd_valid[e] = 1'b1;
-          rd[e].addr = cell_addr_t'(addr);
-          rd[e].chain_end = ($urandom_range(3) == 0);
-          rd[e].keep = ($urandom_range(99) < keep_pct);
-          rd[e].cls = class_t'($urandom);
+      fired_rd[e] = 0;
+      for (int l = 0; l < NumReadSlots; l++) begin
+        if (!rd_valid[e][l] && (l == 0 || rd_valid[e][0]) && $urandom_range(99) < read_pct) begin
+          int addr;
+          addr = take_cell(readable, read_bank, -1);
+          if (addr >= 0) begin
+            rd_valid[e][l] = 1'b1;
+            rd[e][l].addr = cell_addr_t'(addr);
+            rd[e][l].chain_end = ($urandom_range(3) == 0);
+            rd[e][l].keep = ($urandom_range(99) < keep_pct);
+            rd[e][l].cls = class_t'($urandom);
+          end
         end
       end
     end
@@ -655,19 +700,24 @@ module tb_evb_buffer;
     expect_true($countones(link_rd_valid) == links_used, "link read without a granted read");
 
     for (int e = 0; e < NumDests; e++) begin
-      if (rd_valid[e] && rd_ready[e]) begin
+      expect_true(!rd_ready[e][1] || rd_ready[e][0], "second lane granted without the first");
+      if (rd_ready[e] == '1) begin
+        pairs_granted++;
+      end
+      for (int l = 0; l < NumReadSlots; l++) begin
+      if (rd_valid[e][l] && rd_ready[e][l]) begin
         int addr;
         expect_t x;
-        fired_rd[e] = 1'b1;
-        addr = int'(rd[e].addr);
+        fired_rd[e]++;
+        addr = int'(rd[e][l].addr);
         expect_true(!link_block[bank_of(addr)], $sformatf("read of blocked bank %0d", bank_of(addr)
                     ));
         x.addr = addr;
         x.data = ref_data.exists(addr) ? ref_data[addr] : '0;
         x.next = link_of(addr);
         x.link_unc = ($urandom_range(99) < unc_pct);
-        x.chain_end = rd[e].chain_end;
-        x.keep = rd[e].keep;
+        x.chain_end = rd[e][l].chain_end;
+        x.keep = rd[e][l].keep;
         x.inject = InjectNone;
         x.inject_word = 0;
         x.issue_cycle = now;
@@ -679,16 +729,18 @@ module tb_evb_buffer;
           j.mask = make_mask(x.inject, x.inject_word);
           inject_q.push_back(j);
         end
-        issue_q.push_back('{due: now + 1, addr: rd[e].addr,
+        issue_q.push_back('{due: now + 1, addr: rd[e][l].addr,
                           value: '{next: x.next, corrected: 1'b0, uncorrectable: x.link_unc}});
         exp_q[e].push_back(x);
+        link_exp_q[e].push_back(x);
 
         // A kept cell is not freed and can be read again once it has returned
         if (!x.keep) begin
-          free_q.push_back('{due: now + FreeWindow, addr: addr, cls: rd[e].cls});
+          free_q.push_back('{due: now + FreeWindow, addr: addr, cls: rd[e][l].cls});
         end
       end
-      expect_true(!rd_ready[e] || rd_valid[e], "read ready without valid");
+      expect_true(!rd_ready[e][l] || rd_valid[e][l], "read ready without valid");
+      end
     end
 
     // Count two frees of one bank in one cycle
@@ -760,7 +812,9 @@ module tb_evb_buffer;
     end
     for (int e = 0; e < NumDests; e++) begin
       exp_q[e].delete();
-      fired_rd[e] = 1'b0;
+      link_exp_q[e].delete();
+      link_cycle_q[e].delete();
+      fired_rd[e] = 0;
     end
     wr_valid = '0;
     rd_valid = '0;
@@ -892,8 +946,10 @@ module tb_evb_buffer;
     end
     report_traffic("random", cycles);
     expect_true(return_latency_max <= 8, $sformatf("return latency %0d", return_latency_max));
+    expect_true(pairs_granted > 0, "no egress got two reads in one cycle");
     $display("[%0d] random: return latency max %0d, two frees in one bank %0d times", cycle,
              return_latency_max, two_frees_one_bank);
+    $display("[%0d] random: %0d grants of two reads to one egress", cycle, pairs_granted);
     $display("[%0d] random: deepest free push buffer %0d", cycle, push_depth_max);
     settle();
     check_counts("random, settled");
@@ -1492,6 +1548,7 @@ module tb_evb_buffer;
     two_frees_one_bank = 0;
     kept_reads = 0;
     return_latency_max = 0;
+    pairs_granted = 0;
     push_depth_max = 0;
     quiet_knobs();
     reset_stats();

@@ -10,6 +10,7 @@ module tb_evb_egress;
 
   localparam int unsigned Dest = 1;
   localparam int unsigned BufferLatency = 6;
+  localparam int unsigned LinkLead = 1;
   localparam int unsigned DescLatency = 3;
   localparam int unsigned TimeoutCycles = 4_000_000;
 
@@ -34,6 +35,7 @@ module tb_evb_egress;
 
   typedef struct {
     longint unsigned due;
+    cell_link_t      link;
     cell_return_t    ret;
   } return_rec_t;
 
@@ -59,11 +61,13 @@ module tb_evb_egress;
   desc_t desc_return;
 
   // Buffer side
-  logic rd_valid;
-  cell_read_t rd;
-  logic rd_ready;
-  logic rd_return_valid;
-  cell_return_t rd_return;
+  logic [NumReadSlots-1:0] rd_valid;
+  cell_read_t [NumReadSlots-1:0] rd;
+  logic [NumReadSlots-1:0] rd_ready;
+  logic [NumReadSlots-1:0] rd_link_valid;
+  cell_link_t [NumReadSlots-1:0] rd_link;
+  logic [NumReadSlots-1:0] rd_return_valid;
+  cell_return_t [NumReadSlots-1:0] rd_return;
 
   // Output
   beat_t m_tdata;
@@ -116,6 +120,7 @@ module tb_evb_egress;
   bit expected_data_error[$];
   credit_rec_t expected_credits[$];
   int events_made;
+  return_rec_t pending_links[$];
   return_rec_t pending_returns[$];
   desc_due_t pending_descs[$];
   longint unsigned last_return_due;
@@ -170,6 +175,8 @@ module tb_evb_egress;
       .rd_valid_o         (rd_valid),
       .rd_o               (rd),
       .rd_ready_i         (rd_ready),
+      .rd_link_valid_i    (rd_link_valid),
+      .rd_link_i          (rd_link),
       .rd_return_valid_i  (rd_return_valid),
       .rd_return_i        (rd_return),
       .m_tdata_o          (m_tdata),
@@ -526,48 +533,82 @@ module tb_evb_egress;
       end
       desc_rd_ready <= ideal_memory || chance(desc_ready_pct);
 
-      // Cell reads, returned in order after the buffer latency
-      if (rd_valid && rd_ready) begin
-        return_rec_t ret;
-        if (expected_reads.size() == 0) begin
-          fail("cell read with none expected");
-        end else begin
-          read_rec_t exp;
-          exp = expected_reads.pop_front();
-          if (rd.addr !== exp.addr || rd.chain_end !== exp.chain_end || rd.cls !== exp.cls ||
-              rd.keep !== exp.keep) begin
-            fail($sformatf(
-                 "cell read %h end %b keep %b cls %0d, expected %h end %b keep %b",
-                 rd.addr,
-                 rd.chain_end,
-                 rd.keep,
-                 rd.cls,
-                 exp.addr,
-                 exp.chain_end,
-                 exp.keep
-                 ));
+      // Cell reads, the link and then the cell returned in order after the buffer latency. The
+      // two reads of one grant come back together.
+      begin
+        longint unsigned grant_due;
+        grant_due = 0;
+        for (int l = 0; l < NumReadSlots; l++) begin
+          if (rd_valid[l] && rd_ready[l] && rd_valid[0] && rd_ready[0]) begin
+            return_rec_t ret;
+            if (expected_reads.size() == 0) begin
+              fail("cell read with none expected");
+            end else begin
+              read_rec_t exp;
+              exp = expected_reads.pop_front();
+              if (rd[l].addr !== exp.addr || rd[l].chain_end !== exp.chain_end ||
+                  rd[l].cls !== exp.cls || rd[l].keep !== exp.keep) begin
+                fail($sformatf(
+                     "cell read lane %0d %h end %b keep %b cls %0d, expected %h end %b keep %b",
+                     l,
+                     rd[l].addr,
+                     rd[l].chain_end,
+                     rd[l].keep,
+                     rd[l].cls,
+                     exp.addr,
+                     exp.chain_end,
+                     exp.keep
+                     ));
+              end
+            end
+            if (l == 0) begin
+              grant_due = cycle + BufferLatency - LinkLead +
+                  (ideal_memory ? 0 : $urandom_range(max_extra_delay));
+              if (grant_due <= last_return_due) begin
+                grant_due = last_return_due + 1;
+              end
+              last_return_due = grant_due;
+            end
+            ret.due = grant_due;
+            ret.ret.data = cell_mem.exists(rd[l].addr) ? cell_mem[rd[l].addr] :
+                cell_data_t'($urandom);
+            ret.link.next = (!rd[l].chain_end && link_mem.exists(rd[l].addr)) ?
+                link_mem[rd[l].addr] : cell_addr_t'($urandom);
+            ret.ret.data_error = data_error_mem.exists(rd[l].addr) && data_error_mem[rd[l].addr];
+            ret.link.link_error = !rd[l].chain_end && link_error_mem.exists(rd[l].addr) &&
+                link_error_mem[rd[l].addr];
+            ret.ret.link_error = ret.link.link_error;
+            pending_links.push_back(ret);
           end
         end
-        ret.due = cycle + BufferLatency + (ideal_memory ? 0 : $urandom_range(max_extra_delay));
-        if (ret.due <= last_return_due) begin
-          ret.due = last_return_due + 1;
+      end
+
+      // Return up to two links, each cell a cycle after its link
+      rd_link_valid <= '0;
+      rd_link <= {$urandom, $urandom};
+      rd_return_valid <= '0;
+      for (int l = 0; l < NumReadSlots; l++) begin
+        rd_return[l] <= cell_return_t'({$urandom, $urandom});
+      end
+      for (int l = 0; l < NumReadSlots; l++) begin
+        if (pending_links.size() != 0 && pending_links[0].due == cycle + 1) begin
+          return_rec_t ret;
+          ret = pending_links.pop_front();
+          rd_link_valid[l] <= 1'b1;
+          rd_link[l] <= ret.link;
+          ret.due = ret.due + LinkLead;
+          pending_returns.push_back(ret);
         end
-        last_return_due = ret.due;
-        ret.ret.data = cell_mem.exists(rd.addr) ? cell_mem[rd.addr] : cell_data_t'($urandom);
-        ret.ret.next = (!rd.chain_end && link_mem.exists(rd.addr)) ? link_mem[rd.addr] :
-            cell_addr_t'($urandom);
-        ret.ret.data_error = data_error_mem.exists(rd.addr) && data_error_mem[rd.addr];
-        ret.ret.link_error = !rd.chain_end && link_error_mem.exists(rd.addr) &&
-            link_error_mem[rd.addr];
-        pending_returns.push_back(ret);
+        if (pending_returns.size() != 0 && pending_returns[0].due == cycle + 1) begin
+          rd_return_valid[l] <= 1'b1;
+          rd_return[l] <= pending_returns.pop_front().ret;
+        end
       end
-      rd_return_valid <= 1'b0;
-      rd_return <= cell_return_t'({$urandom, $urandom});
-      if (pending_returns.size() != 0 && pending_returns[0].due == cycle + 1) begin
-        rd_return_valid <= 1'b1;
-        rd_return <= pending_returns.pop_front().ret;
+      begin
+        logic head_ready;
+        head_ready = ideal_memory || chance(rd_ready_pct);
+        rd_ready <= {head_ready && (ideal_memory || chance(rd_ready_pct)), head_ready};
       end
-      rd_ready <= ideal_memory || chance(rd_ready_pct);
 
       // Expect the event header on the output in the cycle after an idle egress takes the event
       if (taken_last_cycle) begin
@@ -743,8 +784,10 @@ module tb_evb_egress;
     desc_rd_ready = 1'b0;
     desc_return_valid = 1'b0;
     desc_return = '0;
-    rd_ready = 1'b0;
-    rd_return_valid = 1'b0;
+    rd_ready = '0;
+    rd_link_valid = '0;
+    rd_link = '0;
+    rd_return_valid = '0;
     rd_return = '0;
     m_tready = 1'b0;
     rst_n = 1'b0;
@@ -798,6 +841,7 @@ module tb_evb_egress;
         expected_done = {};
         expected_data_error = {};
         expected_credits = {};
+        pending_links = {};
         pending_returns = {};
         pending_descs = {};
         free_event_cells(1);
@@ -805,10 +849,11 @@ module tb_evb_egress;
         events_taken = n + 1;
         work_events  = 0;
         startup      = 0;
-        rd_return_valid   <= 1'b0;
+        rd_link_valid     <= '0;
+        rd_return_valid   <= '0;
         desc_return_valid <= 1'b0;
         repeat (3) @(posedge clk);
-        if (m_tvalid || rd_valid || desc_rd_valid || event_ready) begin
+        if (m_tvalid || rd_valid != '0 || desc_rd_valid || event_ready) begin
           fail("outputs active in reset");
         end
         reset_pending = 1;
