@@ -49,6 +49,8 @@ rtl/evb_sched_records.sv
 rtl/evb_sched_commit.sv
 rtl/evb_sched_dispatch.sv
 rtl/evb_sched_release.sv
+rtl/evb_sched_monitor.sv
+rtl/evb_sched_hold.sv
 rtl/evb_sched.sv
 rtl/evb_pair_fifo.sv
 rtl/evb_egress_walk.sv

@@ -17,17 +17,25 @@ module evb_drr
     input logic [NumClasses-1:0] owed_i,
     input logic                  free_i,
 
+    // The monitor queue, a further contender where the destination is the monitoring one
+    input logic [15:0] mon_quantum_i,
+    input logic        mon_ready_i,
+    input logic        mon_occupied_i,
+    input logic        mon_owed_i,
+
     // The pick was taken this cycle
     input logic grant_i,
 
-    // Bytes of a finished event
+    // Bytes of a finished event, charged to its class or to the monitor queue
     input logic         charge_valid_i,
     input class_t       charge_cls_i,
+    input logic         charge_mon_i,
     input event_bytes_t charge_bytes_i,
 
-    // Class to send next
+    // Class to send next, or the monitor queue
     output logic   pick_valid_o,
-    output class_t pick_cls_o
+    output class_t pick_cls_o,
+    output logic   pick_mon_o
 );
 
   localparam int unsigned QuantumW = 16;
@@ -35,46 +43,60 @@ module evb_drr
   localparam int unsigned ShiftW = $clog2(ShiftMax + 1);
   localparam int unsigned DeficitW = QuantumW + ShiftMax + 2;
   localparam int unsigned MaxOwed = 2;
+  localparam int unsigned NumContenders = NumClasses + 1;
+  localparam int unsigned ContenderW = $clog2(NumContenders);
+  localparam int unsigned MonContender = NumClasses;
 
   typedef logic signed [DeficitW-1:0] deficit_t;
+  typedef logic [ContenderW-1:0] contender_t;
 
-  deficit_t [NumClasses-1:0] deficit_q;
-  deficit_t [NumClasses-1:0] deficit_d;
-  logic [NumClasses-1:0] positive;
-  logic [NumClasses-1:0] eligible;
+  deficit_t [NumContenders-1:0] deficit_q;
+  deficit_t [NumContenders-1:0] deficit_d;
+  logic [NumContenders-1:0] ready;
+  logic [NumContenders-1:0] unused_q;
+  logic [NumContenders-1:0] positive;
+  logic [NumContenders-1:0] eligible;
   logic [ShiftW-1:0] shift_q;
-  class_t pointer_q;
-  class_t pick;
+  contender_t pointer_q;
+  contender_t pick;
+  contender_t charge_index;
   logic pick_found;
   logic refill;
-  logic [NumClasses-1:0][QuantumW-1:0] quantum;
-  deficit_t [NumClasses-1:0] credit_d;
-  deficit_t [NumClasses-1:0] credit_q;
+  logic [NumContenders-1:0][QuantumW-1:0] quantum;
+  deficit_t [NumContenders-1:0] credit_d;
+  deficit_t [NumContenders-1:0] credit_q;
   logic widen;
 
-  // Treat a zero quantum as one byte so a class cannot starve
+  // Treat a zero quantum as one byte so a contender cannot starve
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       quantum[c] = (quantum_i[c] == '0) ? QuantumW'(1) : quantum_i[c];
     end
+    quantum[MonContender] = (mon_quantum_i == '0) ? QuantumW'(1) : mon_quantum_i;
   end
 
-  // A class may send while its deficit is above zero
+  assign ready = {mon_ready_i, ready_i};
+  assign charge_index = charge_mon_i ? contender_t'(MonContender) : contender_t'(charge_cls_i);
+
+  // A contender may send while its deficit is above zero
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < NumContenders; c++) begin
       positive[c] = !deficit_q[c][DeficitW-1] && (deficit_q[c] != '0);
     end
   end
 
-  assign eligible = ready_i & positive;
+  assign eligible = ready & positive;
 
-  // Keep serving the current class while it is eligible, then move round
+  // Keep serving the current contender while it is eligible, then move round
   always_comb begin
+    contender_t index;
     pick = pointer_q;
     pick_found = 1'b0;
-    for (int unsigned k = 0; k < NumClasses; k++) begin
-      if (!pick_found && eligible[pointer_q+class_t'(k)]) begin
-        pick = pointer_q + class_t'(k);
+    for (int unsigned k = 0; k < NumContenders; k++) begin
+      index = contender_t'(32'(pointer_q) + k >= NumContenders ?
+          32'(pointer_q) + k - NumContenders : 32'(pointer_q) + k);
+      if (!pick_found && eligible[index]) begin
+        pick = index;
         pick_found = 1'b1;
       end
     end
@@ -84,14 +106,14 @@ module evb_drr
   // that follow without a send double the credit, so a lone class with a small
   // quantum and large events does not idle for many refill cycles. Every ready
   // class gets the same number of rounds, which keeps the shares.
-  assign refill = free_i && (ready_i != '0) && (eligible == '0);
+  assign refill = free_i && (ready != '0) && (eligible == '0);
   assign widen  = refill && (shift_q != ShiftW'(ShiftMax));
 
   // Keep each class's credit, its quantum shifted by the rounds without a
   // send, in a register. The shifts for the next cycle are built ahead of the
   // grant and the refill, which only choose between them.
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < NumContenders; c++) begin
       if (grant_i) begin
         credit_d[c] = deficit_t'(quantum[c]);
       end else if (widen) begin
@@ -102,16 +124,27 @@ module evb_drr
     end
   end
 
+  // Register whether each contender is empty and owes nothing, which takes the queue occupancy
+  // off the deficit path. A contender taken in cycle t is still occupied in t and owes from t + 1,
+  // so the late flag never clears a deficit that a send in flight will be charged to.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unused_q <= '0;
+    end else begin
+      unused_q <= ~{mon_occupied_i, occupied_i} & ~{mon_owed_i, owed_i};
+    end
+  end
+
   always_comb begin
     deficit_d = deficit_q;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (charge_valid_i && (charge_cls_i == class_t'(c))) begin
+    for (int unsigned c = 0; c < NumContenders; c++) begin
+      if (charge_valid_i && (charge_index == contender_t'(c))) begin
         deficit_d[c] = deficit_d[c] - deficit_t'(charge_bytes_i);
       end
       if (refill) begin
-        if (ready_i[c]) begin
+        if (ready[c]) begin
           deficit_d[c] = deficit_d[c] + credit_q[c];
-        end else if (!occupied_i[c] && !owed_i[c] && positive[c]) begin
+        end else if (unused_q[c] && positive[c]) begin
           deficit_d[c] = '0;
         end
       end
@@ -136,19 +169,21 @@ module evb_drr
     end
   end
 
-  assign pick_valid_o = free_i && pick_found;
-  assign pick_cls_o   = pick;
+  assign pick_valid_o = free_i && pick_found && (pick != contender_t'(MonContender));
+  assign pick_mon_o   = free_i && pick_found && (pick == contender_t'(MonContender));
+  assign pick_cls_o   = class_t'(pick);
 
   // Check the deficits stay in range
-  for (genvar c = 0; c < NumClasses; c++) begin : gen_range
+  for (genvar c = 0; c < NumContenders; c++) begin : gen_range
     `EVB_ASSERT(DeficitAboveFloor, deficit_q[c] > -(deficit_t'(MaxOwed) <<< EventBytesW))
   end
-  `EVB_ASSERT(GrantOnlyOnPick, grant_i |-> pick_valid_o)
-  for (genvar c = 0; c < NumClasses; c++) begin : gen_credit
+  `EVB_ASSERT(GrantOnlyOnPick, grant_i |-> pick_valid_o || pick_mon_o)
+  `EVB_ASSERT(MonChargeOnlyCopy, charge_valid_i && charge_mon_i |-> mon_owed_i)
+  for (genvar c = 0; c < NumContenders; c++) begin : gen_credit
     `EVB_ASSERT(CreditMatchesShift, refill |-> credit_q[c] == (deficit_t'(quantum[c]) <<< shift_q))
   end
   `EVB_ASSERT(NoRefillOnGrant, !(grant_i && refill))
-  `EVB_ASSERT_KNOWN(PickKnown, {pick_valid_o, pick_cls_o})
+  `EVB_ASSERT_KNOWN(PickKnown, {pick_valid_o, pick_mon_o, pick_cls_o})
   `EVB_ASSERT_INIT(WideEnough, DeficitW > EventBytesW + $clog2(MaxOwed) + 1)
 
 endmodule

@@ -87,7 +87,7 @@ package evb_pkg;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned ErrorRecordWords = 4;
   localparam int unsigned MonQueueDepth = (NumHandles >= 512) ? 16 :
-      ((NumHandles / 32 > 0) ? NumHandles / 32 : 1);
+      ((NumHandles / 32 > 2) ? NumHandles / 32 : 2);
   localparam int unsigned PrescaleW = 16;
 
   // Basic types

@@ -11,7 +11,7 @@ module evb_sched
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // The scheduler reads the mode, destinations and class order settings
+    // The scheduler reads the mode, destinations, class and monitoring settings
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,6 +43,7 @@ module evb_sched
     output cell_count_t [NumCommitSlots-1:0] mon_charge_cells_o,
     output logic                             mon_return_valid_o,
     output cell_count_t                      mon_return_cells_o,
+    output cell_count_t                      mon_leak_cells_o,
     output mon_stat_t                        mon_stat_o,
 
     // Release walks of held events
@@ -138,6 +139,36 @@ module evb_sched
   port_mask_t read_expected;
   event_status_t read_status;
 
+  // Monitoring
+  logic [NumCommitSlots-1:0] chosen;
+  logic [NumCommitSlots-1:0] copy_valid;
+  handle_t [NumCommitSlots-1:0] copy_handle;
+  class_t [NumCommitSlots-1:0] copy_cls;
+  logic [NumCommitSlots-1:0] monitored_valid;
+  handle_t [NumCommitSlots-1:0] monitored_handle;
+  logic mon_head_valid;
+  handle_t mon_head_handle;
+  class_t mon_head_cls;
+  dest_t mon_head_dest;
+  logic monitor_busy;
+  logic [NumDests-1:0] pick_mon;
+  logic [NumDests-1:0] mon_owed;
+  logic [NumDests-1:0] done_copy;
+  egress_done_t [NumDests-1:0] done_tracked;
+  logic mon_request;
+  logic mon_turn_q;
+  logic mon_take;
+  logic wait_valid;
+  logic wait_copy;
+  logic wait_keep;
+  logic wait_monitored;
+  logic record_valid;
+  event_rec_t record;
+  logic [NumDests-1:0] done_release;
+  logic walk_release_valid;
+  handle_t walk_release_handle;
+  logic hold_busy;
+
   // Releases
   logic release_pick_valid;
   handle_t release_pick;
@@ -196,11 +227,39 @@ module evb_sched
       .read_status_o  (read_status)
   );
 
+  // Choose events for monitoring as they close and judge their copies a cycle later
+  evb_sched_monitor u_monitor (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .run_start_i       (run_start_i),
+      .closed_valid_i    (closed_valid_i),
+      .closed_i          (closed_i),
+      .arrive_cls_i      (closed_cls),
+      .arrive_dest_i     (closed_dest),
+      .chosen_o          (chosen),
+      .mon_room_i        (mon_room_i),
+      .mon_charge_valid_o(mon_charge_valid_o),
+      .mon_charge_cells_o(mon_charge_cells_o),
+      .mon_stat_o        (mon_stat_o),
+      .copy_valid_o      (copy_valid),
+      .copy_handle_o     (copy_handle),
+      .copy_cls_o        (copy_cls),
+      .monitored_valid_o (monitored_valid),
+      .monitored_handle_o(monitored_handle),
+      .head_valid_o      (mon_head_valid),
+      .head_handle_o     (mon_head_handle),
+      .head_cls_o        (mon_head_cls),
+      .head_dest_o       (mon_head_dest),
+      .pop_i             (mon_take),
+      .busy_o            (monitor_busy)
+  );
+
   // Offer a completion-ordered close straight to an idle destination only while no class of
-  // that destination holds a ready head or a completion-ordered backlog
+  // that destination holds a ready head or a completion-ordered backlog, and no copy waits for it
   always_comb begin
     for (int unsigned d = 0; d < NumDests; d++) begin
-      dest_backlog[d] = 1'b0;
+      dest_backlog[d] = mon_head_valid && (cfg_i.mon_dest == dest_t'(d));
       for (int unsigned c = 0; c < NumClasses; c++) begin
         if (head_ready[d*NumClasses+c] ||
             (occupied[d*NumClasses+c] && !cfg_i.cls[c].id_ordered)) begin
@@ -219,6 +278,7 @@ module evb_sched
       .id_ordered_i     (id_ordered),
       .closed_valid_i   (closed_valid_i),
       .closed_i         (closed_i),
+      .chosen_i         (chosen),
       .arrive_cls_i     (closed_cls),
       .arrive_dest_i    (closed_dest),
       .close_cls_i      (close_cls),
@@ -296,9 +356,13 @@ module evb_sched
     end
   end
 
-  // Share each free destination among its ready classes
+  // Share each free destination among its ready classes and, at the monitoring destination,
+  // the monitor queue
   for (genvar d = 0; d < NumDests; d++) begin : gen_drr
     logic [NumClasses-1:0][15:0] quantum;
+    logic mon_here;
+
+    assign mon_here = cfg_i.mon_dest == dest_t'(d);
 
     for (genvar c = 0; c < NumClasses; c++) begin : gen_quantum
       assign quantum[c] = cfg_i.cls[c].quantum;
@@ -312,13 +376,33 @@ module evb_sched
         .occupied_i    (occupied[d*NumClasses+:NumClasses]),
         .owed_i        (owed[d]),
         .free_i        (dest_free[d]),
+        .mon_quantum_i (cfg_i.mon_quantum),
+        .mon_ready_i   (mon_here && mon_head_valid),
+        .mon_occupied_i(mon_here && mon_head_valid),
+        .mon_owed_i    (mon_owed[d]),
         .grant_i       (drr_grant[d]),
         .charge_valid_i(charge_valid[d]),
         .charge_cls_i  (done_i[d].cls),
+        .charge_mon_i  (done_copy[d]),
         .charge_bytes_i(done_i[d].bytes),
         .pick_valid_o  (pick_valid[d]),
-        .pick_cls_o    (pick_cls[d])
+        .pick_cls_o    (pick_cls[d]),
+        .pick_mon_o    (pick_mon[d])
     );
+  end
+
+  // Give the record port to the monitor queue's pick and the queue heads in turn. The monitor
+  // takes the port only on its turn, which is registered, so that the choice stays off the
+  // arbiter's grant path.
+  assign mon_request = pick_mon[cfg_i.mon_dest];
+  assign mon_take = mon_request && mon_head_valid && mon_turn_q && !bypass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_turn_q <= 1'b0;
+    end else begin
+      mon_turn_q <= mon_request && !mon_take;
+    end
   end
 
   // Take one head per cycle: a destination's pick or a discarded head to skip
@@ -337,7 +421,7 @@ module evb_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (select_request),
-      .advance_i  (!bypass),
+      .advance_i  (!bypass && !mon_take),
       .gnt_o      (select_grant),
       .gnt_valid_o(select_valid),
       .gnt_index_o(select_queue)
@@ -352,55 +436,120 @@ module evb_sched
   end
 
   assign select_skip = (head_skip & select_grant) != '0;
-  assign select_take = select_valid && (select_skip || !bypass);
-  assign dispatch = select_valid && !select_skip && !bypass;
-  assign read_valid = dispatch || bypass;
-  assign read_handle = bypass ? bypass_handle : select_handle;
+  assign select_take = select_valid && (select_skip || (!bypass && !mon_take));
+  assign dispatch = select_valid && !select_skip && !bypass && !mon_take;
+  assign read_valid = dispatch || bypass || mon_take;
+  always_comb begin
+    if (bypass) begin
+      read_handle = bypass_handle;
+    end else if (mon_take) begin
+      read_handle = mon_head_handle;
+    end else begin
+      read_handle = select_handle;
+    end
+  end
 
   // Qualify the grant per queue for the pop and the round robin. The grant is
-  // one-hot, so the skip and bypass terms need no reduction over the queues,
-  // which keeps them off the pop path.
-  assign select_pop = select_grant & (head_skip | {NumQueues{!bypass}});
-  assign select_dispatch = select_grant & ~head_skip & {NumQueues{!bypass}};
+  // one-hot, so the skip, bypass and copy terms need no reduction over the
+  // queues, which keeps them off the pop path. A skip reads no record, so it
+  // goes ahead beside a bypass or a copy.
+  assign select_pop = select_grant & (head_skip | {NumQueues{!bypass && !mon_take}});
+  assign select_dispatch = select_grant & ~head_skip & {NumQueues{!bypass && !mon_take}};
 
   always_comb begin
     for (int unsigned d = 0; d < NumDests; d++) begin
-      drr_grant[d] = select_dispatch[d*NumClasses+:NumClasses] != '0;
+      drr_grant[d] = (select_dispatch[d*NumClasses+:NumClasses] != '0) ||
+          (mon_take && (cfg_i.mon_dest == dest_t'(d)));
     end
   end
 
   // Read the record and hand it to the destination
   evb_sched_dispatch u_dispatch (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .dispatch_i       (dispatch),
-      .select_handle_i  (select_handle),
-      .select_dest_i    (select_dest),
-      .select_cls_i     (select_cls),
-      .bypass_i         (bypass),
-      .bypass_handle_i  (bypass_handle),
-      .bypass_dest_i    (bypass_dest),
-      .bypass_cls_i     (bypass_cls),
-      .bypass_received_i(bypass_received),
-      .bypass_expected_i(bypass_expected),
-      .bypass_status_i  (bypass_status),
-      .wait_handle_o    (wait_handle),
-      .read_event_id_i  (read_event_id),
-      .read_bcid_i      (read_bcid),
-      .read_received_i  (read_received),
-      .read_expected_i  (read_expected),
-      .read_status_i    (read_status),
-      .count_i          (count),
-      .event_valid_o    (event_valid_o),
-      .event_o          (event_o),
-      .event_ready_i    (event_ready_i),
-      .done_valid_i     (done_valid_i),
-      .done_i           (done_i),
-      .dest_idle_o      (dest_idle),
-      .dest_free_o      (dest_free),
-      .charge_valid_o   (charge_valid),
-      .owed_o           (owed),
-      .load_o           (load)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .dispatch_i        (dispatch),
+      .select_handle_i   (select_handle),
+      .select_dest_i     (select_dest),
+      .select_cls_i      (select_cls),
+      .bypass_i          (bypass),
+      .bypass_handle_i   (bypass_handle),
+      .bypass_dest_i     (bypass_dest),
+      .bypass_cls_i      (bypass_cls),
+      .bypass_received_i (bypass_received),
+      .bypass_expected_i (bypass_expected),
+      .bypass_status_i   (bypass_status),
+      .copy_i            (mon_take),
+      .copy_handle_i     (mon_head_handle),
+      .copy_dest_i       (cfg_i.mon_dest),
+      .copy_cls_i        (mon_head_cls),
+      .copy_header_dest_i(mon_head_dest),
+      .wait_valid_o      (wait_valid),
+      .wait_copy_o       (wait_copy),
+      .wait_keep_i       (wait_keep),
+      .wait_monitored_i  (wait_monitored),
+      .wait_handle_o     (wait_handle),
+      .read_event_id_i   (read_event_id),
+      .read_bcid_i       (read_bcid),
+      .read_received_i   (read_received),
+      .read_expected_i   (read_expected),
+      .read_status_i     (read_status),
+      .record_valid_o    (record_valid),
+      .record_o          (record),
+      .count_i           (count),
+      .event_valid_o     (event_valid_o),
+      .event_o           (event_o),
+      .event_ready_i     (event_ready_i),
+      .done_valid_i      (done_valid_i),
+      .done_i            (done_i),
+      .dest_idle_o       (dest_idle),
+      .dest_free_o       (dest_free),
+      .charge_valid_o    (charge_valid),
+      .owed_o            (owed),
+      .mon_owed_o        (mon_owed),
+      .done_copy_o       (done_copy),
+      .load_o            (load)
+  );
+
+  // Take the copy bit of a done from the scheduler's own record of the events in flight
+  always_comb begin
+    for (int unsigned d = 0; d < NumDests; d++) begin
+      done_tracked[d]      = done_i[d];
+      done_tracked[d].copy = done_copy[d];
+    end
+  end
+
+  // Hold copied events until both sends are done and their cells are walked
+  evb_sched_hold u_hold (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .copy_valid_i         (copy_valid),
+      .copy_handle_i        (copy_handle),
+      .copy_cls_i           (copy_cls),
+      .monitored_valid_i    (monitored_valid),
+      .monitored_handle_i   (monitored_handle),
+      .wait_valid_i         (wait_valid),
+      .wait_handle_i        (wait_handle),
+      .wait_copy_i          (wait_copy),
+      .keep_o               (wait_keep),
+      .monitored_o          (wait_monitored),
+      .record_valid_i       (record_valid && !record.copy && record.keep),
+      .record_handle_i      (record.handle),
+      .record_received_i    (record.received),
+      .done_valid_i         (done_valid_i),
+      .done_i               (done_tracked),
+      .done_release_o       (done_release),
+      .walk_release_valid_o (walk_release_valid),
+      .walk_release_handle_o(walk_release_handle),
+      .release_walk_valid_o (release_walk_valid_o),
+      .release_walk_o       (release_walk_o),
+      .release_walk_ready_i (release_walk_ready_i),
+      .walk_done_valid_i    (walk_done_valid_i),
+      .walk_done_i          (walk_done_i),
+      .mon_return_valid_o   (mon_return_valid_o),
+      .mon_return_cells_o   (mon_return_cells_o),
+      .mon_leak_cells_o     (mon_leak_cells_o),
+      .busy_o               (hold_busy)
   );
 
   // Release handles sent, skipped or discarded at commit
@@ -411,8 +560,10 @@ module evb_sched
       .discard_handle_i(discard_handle),
       .skip_valid_i    (select_valid && select_skip),
       .skip_handle_i   (select_handle),
-      .done_valid_i    (done_valid_i),
-      .done_i          (done_i),
+      .done_valid_i    (done_release),
+      .done_i          (done_tracked),
+      .walk_valid_i    (walk_release_valid),
+      .walk_handle_i   (walk_release_handle),
       .pick_valid_o    (release_pick_valid),
       .pick_handle_o   (release_pick),
       .pending_o       (release_pending)
@@ -439,7 +590,8 @@ module evb_sched
       idle_q <= (occupied == '0) && (dest_idle == '1) && !release_pending &&
           !release_valid_q && !queues_busy && (close_valid == '0) && (action_valid == '0) &&
           !flags_pending && (freed_q == '0) &&
-          !chosen_valid && !open_valid_i && (closed_valid_i == '0);
+          !chosen_valid && !open_valid_i && (closed_valid_i == '0) && !monitor_busy &&
+          !hold_busy;
     end
   end
 
@@ -448,18 +600,11 @@ module evb_sched
   assign release_handle_o     = release_handle_q;
   assign idle_o               = idle_q;
 
-  // Monitoring is not built yet
-  assign mon_charge_valid_o   = '0;
-  assign mon_charge_cells_o   = '0;
-  assign mon_return_valid_o   = 1'b0;
-  assign mon_return_cells_o   = '0;
-  assign mon_stat_o           = '0;
-  assign release_walk_valid_o = 1'b0;
-  assign release_walk_o       = '0;
-
+  // The hold keeps its own received mask, and the rest of a record is for the egress
   /* verilator lint_off UNUSEDSIGNAL */
-  logic mon_unused;
-  assign mon_unused = ^{run_start_i, mon_room_i, release_walk_ready_i, walk_done_valid_i, walk_done_i};
+  logic record_unused;
+  assign record_unused = ^{record.event_id, record.cls, record.dest, record.bcid, record.expected,
+                           record.status, record.monitored};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The destination hint is used up by the destination choice
@@ -474,6 +619,8 @@ module evb_sched
   `EVB_ASSERT(SelectOfOfferedHead, select_valid |-> (head_ready | head_skip) != '0)
   `EVB_ASSERT(PopMatchesTake, (select_pop != '0) == select_take)
   `EVB_ASSERT(DispatchMatchesGrant, (select_dispatch != '0) == dispatch)
+  `EVB_ASSERT(MonTakeOfHead, mon_take |-> mon_head_valid && dest_free[cfg_i.mon_dest])
+  `EVB_ASSERT(OneRecordReadPerCycle, $onehot0({dispatch, bypass, mon_take}))
   `EVB_ASSERT_KNOWN(ControlKnown, {event_valid_o, release_valid_o, idle_o})
   `EVB_ASSERT_KNOWN(ReleaseKnown, release_valid_o ? release_handle_o : '0)
 
@@ -504,6 +651,14 @@ module evb_sched
   `EVB_ASSERT(SkipOfLiveHandle, select_valid && select_skip |-> live_q[select_handle])
   `EVB_ASSERT(ReleaseOfLiveHandle, release_valid_q |-> live_q[release_handle_q])
   `EVB_ASSERT(OpenOfFreeHandle, chosen_valid |-> !live_q[chosen_open.handle])
+  `EVB_ASSERT(HolderOnlyLive, (u_hold.holder_q & ~live_q) == '0)
+  `EVB_ASSERT(KeptOnlyLive, (u_hold.kept_q & ~live_q) == '0)
+  `EVB_ASSERT(
+      ReleaseNotHeld,
+      release_valid_q |-> !u_hold.holder_q[release_handle_q] && !u_hold.walk_wait_q[release_handle_q] && !u_hold.walk_owed_q[release_handle_q])
+  for (genvar s = 0; s < NumCommitSlots; s++) begin : gen_copy_checks
+    `EVB_ASSERT(CopyOfLiveHandle, copy_valid[s] |-> live_q[copy_handle[s]])
+  end
 `endif
 
 endmodule

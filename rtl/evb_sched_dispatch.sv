@@ -25,6 +25,19 @@ module evb_sched_dispatch
     input port_mask_t    bypass_expected_i,
     input event_status_t bypass_status_i,
 
+    // Copy taken from the monitor queue, routed to the monitoring destination
+    input logic    copy_i,
+    input handle_t copy_handle_i,
+    input dest_t   copy_dest_i,
+    input class_t  copy_cls_i,
+    input dest_t   copy_header_dest_i,
+
+    // Take one cycle on, for the keep and monitored bits of a primary
+    output logic wait_valid_o,
+    output logic wait_copy_o,
+    input  logic wait_keep_i,
+    input  logic wait_monitored_i,
+
     // Record read one cycle after the dispatch, for the close memory slot
     output handle_t       wait_handle_o,
     input  event_id_t     read_event_id_i,
@@ -32,6 +45,10 @@ module evb_sched_dispatch
     input  port_mask_t    read_received_i,
     input  port_mask_t    read_expected_i,
     input  event_status_t read_status_i,
+
+    // Record as it is offered
+    output logic       record_valid_o,
+    output event_rec_t record_o,
 
     // Events queued per destination and class
     input handle_count_t [NumQueues-1:0] count_i,
@@ -48,6 +65,8 @@ module evb_sched_dispatch
     output logic          [NumDests-1:0]                 dest_free_o,
     output logic          [NumDests-1:0]                 charge_valid_o,
     output logic          [NumDests-1:0][NumClasses-1:0] owed_o,
+    output logic          [NumDests-1:0]                 mon_owed_o,
+    output logic          [NumDests-1:0]                 done_copy_o,
     output handle_count_t [NumDests-1:0]                 load_o
 );
 
@@ -61,6 +80,7 @@ module evb_sched_dispatch
     handle_t handle;
     class_t  cls;
     logic    bypass;
+    logic    copy;
   } inflight_t;
 
   typedef struct packed {
@@ -75,6 +95,10 @@ module evb_sched_dispatch
     dest_t         dest;
     class_t        cls;
     logic          bypass;
+    logic          copy;
+    dest_t         header_dest;
+    logic          keep;
+    logic          monitored;
     close_fields_t fields;
   } dispatch_stage_t;
 
@@ -100,13 +124,25 @@ module evb_sched_dispatch
     end
   end
 
-  // Keep the deficit of a class with an uncharged event from a refill reset
+  // Take the copy bit of each done from the events in flight
+  always_comb begin
+    for (int unsigned d = 0; d < NumDests; d++) begin
+      done_copy_o[d] = inflight_q[d][0].copy;
+    end
+  end
+
+  // Keep the deficit of a class or the monitor queue with an uncharged event from a refill reset
   always_comb begin
     owed_o = '0;
+    mon_owed_o = '0;
     for (int unsigned d = 0; d < NumDests; d++) begin
       for (int unsigned k = 0; k < MaxInflight; k++) begin
         if ((inflight_count_q[d] > InflightW'(k)) && !inflight_q[d][k].bypass) begin
-          owed_o[d][inflight_q[d][k].cls] = 1'b1;
+          if (inflight_q[d][k].copy) begin
+            mon_owed_o[d] = 1'b1;
+          end else begin
+            owed_o[d][inflight_q[d][k].cls] = 1'b1;
+          end
         end
       end
     end
@@ -119,11 +155,15 @@ module evb_sched_dispatch
       dest_idle_o[d] = inflight_count_q[d] == '0;
       dest_free_o[d] = (inflight_count_q[d] < InflightW'(MaxInflight)) && !offer_pending_q[d];
       dest_take[d] = (dispatch_i && (select_dest_i == dest_t'(d))) ||
-          (bypass_i && (bypass_dest_i == dest_t'(d)));
-      dest_entry[d] = bypass_i ?
-      '{handle: bypass_handle_i, cls: bypass_cls_i, bypass: 1'b1}
-      :
-      '{handle: select_handle_i, cls: select_cls_i, bypass: 1'b0};
+          (bypass_i && (bypass_dest_i == dest_t'(d))) ||
+          (copy_i && (copy_dest_i == dest_t'(d)));
+      if (bypass_i) begin
+        dest_entry[d] = '{handle: bypass_handle_i, cls: bypass_cls_i, bypass: 1'b1, copy: 1'b0};
+      end else if (copy_i) begin
+        dest_entry[d] = '{handle: copy_handle_i, cls: copy_cls_i, bypass: 1'b0, copy: 1'b1};
+      end else begin
+        dest_entry[d] = '{handle: select_handle_i, cls: select_cls_i, bypass: 1'b0, copy: 1'b0};
+      end
     end
   end
 
@@ -140,11 +180,28 @@ module evb_sched_dispatch
             dest: bypass_dest_i,
             cls: bypass_cls_i,
             bypass: 1'b1,
+            copy: 1'b0,
+            header_dest: bypass_dest_i,
+            keep: 1'b0,
+            monitored: 1'b0,
             fields: '{
                 received: bypass_received_i,
                 expected: bypass_expected_i,
                 status: bypass_status_i
             }
+        };
+      end else if (copy_i) begin
+        dispatch_wait_q <= '{
+            valid: 1'b1,
+            handle: copy_handle_i,
+            dest: copy_dest_i,
+            cls: copy_cls_i,
+            bypass: 1'b0,
+            copy: 1'b1,
+            header_dest: copy_header_dest_i,
+            keep: 1'b1,
+            monitored: 1'b1,
+            fields: '0
         };
       end else begin
         dispatch_wait_q <= '{
@@ -153,14 +210,26 @@ module evb_sched_dispatch
             dest: select_dest_i,
             cls: select_cls_i,
             bypass: 1'b0,
+            copy: 1'b0,
+            header_dest: select_dest_i,
+            keep: 1'b0,
+            monitored: 1'b0,
             fields: '0
         };
       end
+
+      // Take the keep and monitored bits of a primary as it passes
       dispatch_read_q <= dispatch_wait_q;
+      if (!dispatch_wait_q.copy) begin
+        dispatch_read_q.keep      <= wait_keep_i;
+        dispatch_read_q.monitored <= wait_monitored_i;
+      end
     end
   end
 
   assign wait_handle_o = dispatch_wait_q.handle;
+  assign wait_valid_o = dispatch_wait_q.valid;
+  assign wait_copy_o = dispatch_wait_q.copy;
 
   assign read_fields = '{
           received: read_received_i,
@@ -173,15 +242,18 @@ module evb_sched_dispatch
           handle: dispatch_read_q.handle,
           event_id: read_event_id_i,
           cls: dispatch_read_q.cls,
-          dest: dispatch_read_q.dest,
+          dest: dispatch_read_q.header_dest,
           bcid: read_bcid_i,
           received: close_fields.received,
           expected: close_fields.expected,
           status: close_fields.status,
-          copy: 1'b0,
-          monitored: 1'b0,
-          keep: 1'b0
+          copy: dispatch_read_q.copy,
+          monitored: dispatch_read_q.monitored,
+          keep: dispatch_read_q.keep
       };
+
+  assign record_valid_o = dispatch_read_q.valid;
+  assign record_o = read_event;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,13 +337,16 @@ module evb_sched_dispatch
     `EVB_ASSERT(DoneOnlyWhenBusy, done_valid_i[d] |-> !dest_idle_o[d])
     `EVB_ASSERT(DoneMatchesHandle, done_valid_i[d] |-> done_i[d].handle == inflight_q[d][0].handle)
     `EVB_ASSERT(DoneMatchesClass, done_valid_i[d] |-> done_i[d].cls == inflight_q[d][0].cls)
+    `EVB_ASSERT(DoneMatchesCopy, done_valid_i[d] |-> done_i[d].copy == inflight_q[d][0].copy)
     `EVB_ASSERT(InflightBounded, inflight_count_q[d] <= InflightW'(MaxInflight))
     `EVB_ASSERT(OfferOnlyInFlight, offer_pending_q[d] |-> !dest_idle_o[d])
     `EVB_ASSERT(OneEventAtATime,
                 dispatch_read_q.valid && (dispatch_read_q.dest == dest_t'(d)) |-> !event_valid_q[d])
   end
   `EVB_ASSERT(DispatchToFreeDest, dispatch_i |-> dest_free_o[select_dest_i])
-  `EVB_ASSERT(OneTakePerCycle, !(dispatch_i && bypass_i))
+  `EVB_ASSERT(OneTakePerCycle, $onehot0({dispatch_i, bypass_i, copy_i}))
+  `EVB_ASSERT(CopyToFreeDest, copy_i |-> dest_free_o[copy_dest_i])
+  `EVB_ASSERT(WaitKeepOnlyPrimary, wait_keep_i |-> dispatch_wait_q.valid && !dispatch_wait_q.copy)
   `EVB_ASSERT_KNOWN(EventValidKnown, event_valid_o)
 
 endmodule

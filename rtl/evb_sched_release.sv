@@ -16,9 +16,13 @@ module evb_sched_release
     input logic    skip_valid_i,
     input handle_t skip_handle_i,
 
-    // Events the destinations are done with
+    // Events the destinations are done with, copies and kept primaries left out
     input logic         [NumDests-1:0] done_valid_i,
     input egress_done_t [NumDests-1:0] done_i,
+
+    // Kept events whose release walk is done
+    input logic    walk_valid_i,
+    input handle_t walk_handle_i,
 
     // Handle to release this cycle
     output logic    pick_valid_o,
@@ -51,6 +55,9 @@ module evb_sched_release
     end
     if (skip_valid_i) begin
       release_set[skip_handle_i] = 1'b1;
+    end
+    if (walk_valid_i) begin
+      release_set[walk_handle_i] = 1'b1;
     end
     for (int unsigned d = 0; d < NumDests; d++) begin
       if (done_valid_i[d]) begin
@@ -110,8 +117,8 @@ module evb_sched_release
   // The grant vector repeats the index, and a done carries more than its handle
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{group_grant_unused, done_i[0].cls, done_i[0].bytes,
-                    done_i[NumDests-1].cls, done_i[NumDests-1].bytes};
+  assign unused = ^{group_grant_unused, done_i[0].cls, done_i[0].bytes, done_i[0].copy,
+                    done_i[NumDests-1].cls, done_i[NumDests-1].bytes, done_i[NumDests-1].copy};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the marks and the pick

@@ -523,6 +523,7 @@ module evb_top
       .mon_charge_cells_o(mon_charge_cells),
       .mon_return_valid_o(mon_return_valid),
       .mon_return_cells_o(mon_return_cells),
+      .mon_leak_cells_o  (mon_leak_cells),
       .mon_stat_o      (mon_stat),
       .release_walk_valid_o(release_walk_valid),
       .release_walk_o  (release_walk),
@@ -618,9 +619,6 @@ module evb_top
       .err_i             (err),
       .error_queue_full_o(error_queue_full)
   );
-
-  // Leaked cells of release walks are not reported yet
-  assign mon_leak_cells = '0;
 
   // BUSY comes straight from its register, which the reset sets
   assign busy_o = busy;

@@ -1,4 +1,5 @@
 -f rtl/evb_sim.f
++incdir+dv/units/sched
 dv/units/sched/tb_evb_sched.sv
 -f dv/formal/checks.f
 dv/formal/evb_rr_arb_bind.sv

@@ -16,6 +16,11 @@ module tb_evb_sched;
   // Earliest take of an ID-ordered event after its close, from the specification
   localparam int unsigned IdOrderedCloseToTakeMin = 16;
 
+  // Cycles by which a record reaches its output after the scheduler takes it, the same lag as
+  // IdleCloseToTakeMax; a copy done within this many cycles before the primary is offered may
+  // count as before or after the primary's dispatch
+  localparam int unsigned OfferLag = 2;
+
   typedef struct {
     bit          live;
     int          serial;
@@ -32,6 +37,19 @@ module tb_evb_sched;
     dest_t       dest;
     int unsigned bytes;
     bit          ooo;
+    // Monitoring
+    bit          chosen;
+    bit          mon_only;
+    bit          copied;
+    bit          copy_offered;
+    bit          copy_sent;
+    bit          copy_done;
+    longint      copy_done_cycle;
+    bit          offered;
+    longint      offer_cycle;
+    bit          keep;
+    bit          walk_issued;
+    bit          walk_done;
   } event_t;
 
   logic clk;
@@ -50,6 +68,19 @@ module tb_evb_sched;
   handle_t release_handle;
   side_count_t [NumClasses-1:0] out_of_order_freed;
   logic idle;
+  logic run_start;
+  cell_count_t mon_room;
+  logic [NumCommitSlots-1:0] mon_charge_valid;
+  cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
+  logic mon_return_valid;
+  cell_count_t mon_return_cells;
+  cell_count_t mon_leak_cells;
+  mon_stat_t mon_stat;
+  logic release_walk_valid;
+  walk_job_t release_walk;
+  logic release_walk_ready;
+  logic walk_done_valid;
+  walk_done_t walk_done;
 
   // Test settings
   string test_name;
@@ -106,27 +137,44 @@ module tb_evb_sched;
   handle_t egress_handle[NumDests];
   bit egress_next_valid[NumDests];
   handle_t egress_next_handle[NumDests];
+  bit egress_copy[NumDests];
+  bit egress_next_copy[NumDests];
   int back_to_back;
   int dones;
 
   evb_sched dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .open_valid_i    (open_valid),
-      .open_i          (open_rec),
-      .closed_valid_i  (closed_valid),
-      .closed_i        (closed),
-      .event_valid_o   (event_valid),
-      .event_o         (event_rec),
-      .event_ready_i   (event_ready),
-      .done_valid_i    (done_valid),
-      .done_i          (done),
-      .release_valid_o (release_valid),
-      .release_handle_o(release_handle),
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .run_start_i         (run_start),
+      .open_valid_i        (open_valid),
+      .open_i              (open_rec),
+      .closed_valid_i      (closed_valid),
+      .closed_i            (closed),
+      .event_valid_o       (event_valid),
+      .event_o             (event_rec),
+      .event_ready_i       (event_ready),
+      .done_valid_i        (done_valid),
+      .done_i              (done),
+      .release_valid_o     (release_valid),
+      .release_handle_o    (release_handle),
       .out_of_order_freed_o(out_of_order_freed),
-      .idle_o          (idle)
+      .mon_room_i          (mon_room),
+      .mon_charge_valid_o  (mon_charge_valid),
+      .mon_charge_cells_o  (mon_charge_cells),
+      .mon_return_valid_o  (mon_return_valid),
+      .mon_return_cells_o  (mon_return_cells),
+      .mon_leak_cells_o    (mon_leak_cells),
+      .mon_stat_o          (mon_stat),
+      .release_walk_valid_o(release_walk_valid),
+      .release_walk_o      (release_walk),
+      .release_walk_ready_i(release_walk_ready),
+      .walk_done_valid_i   (walk_done_valid),
+      .walk_done_i         (walk_done),
+      .idle_o              (idle)
   );
+
+  `include "tb_evb_sched_monitor.svh"
 
   initial begin
     clk = 1'b0;
@@ -321,6 +369,7 @@ module tb_evb_sched;
         events[rec.handle].done = 0;
         events[rec.handle].bytes = event_bytes[rec.handle];
         events[rec.handle].ooo = rec.out_of_order;
+        clear_mon_fields(rec.handle);
         opened++;
       end
 
@@ -336,6 +385,7 @@ module tb_evb_sched;
           events[rec.handle].close_serial = close_serial++;
           events[rec.handle].close_cycle = cycle + 1;
           events[rec.handle].rec = rec;
+          model_choice(rec.handle, rec.discard);
           if (rec.discard) discarded++;
           if (events[rec.handle].ooo) ooo_closed[events[rec.handle].open.cls]++;
         end
@@ -349,6 +399,11 @@ module tb_evb_sched;
     int c;
     e = events[rec.handle];
     c = int'(rec.cls);
+    if (rec.copy) begin
+      check_copy(d, rec);
+      return;
+    end
+    check_primary_bits(d, rec);
     if (!e.live || !e.closed || e.sent || e.rec.discard) begin
       fail($sformatf(
            "dispatch of handle %0d live %0d closed %0d sent %0d discard %0d",
@@ -379,21 +434,35 @@ module tb_evb_sched;
     if (cfg.cls[c].id_ordered) begin
       // Ascending IDs, with no older event of the queue still waiting unless it was discarded
       if (last_sent_valid[d][c] && !id_newer(rec.event_id, last_sent_id[d][c])) begin
-        fail($sformatf("ID order broken on destination %0d class %0d: %08h after %08h", d, c,
-                       rec.event_id, last_sent_id[d][c]));
+        fail($sformatf(
+             "ID order broken on destination %0d class %0d: %08h after %08h",
+             d,
+             c,
+             rec.event_id,
+             last_sent_id[d][c]
+             ));
       end
       for (int h = 0; h < NumHandles; h++) begin
         if (handle_t'(h) != rec.handle && events[h].live && !events[h].sent &&
             events[h].open.cls == rec.cls && events[h].want_dest == d &&
             !(events[h].closed && events[h].rec.discard) &&
-            id_newer(rec.event_id, events[h].open.event_id)) begin
-          fail($sformatf("event %08h sent on destination %0d ahead of older event %08h",
-                         rec.event_id, d, events[h].open.event_id));
+            id_newer(
+                rec.event_id, events[h].open.event_id
+            )) begin
+          fail($sformatf(
+               "event %08h sent on destination %0d ahead of older event %08h",
+               rec.event_id,
+               d,
+               events[h].open.event_id
+               ));
         end
       end
       if (cycle - e.close_cycle < IdOrderedCloseToTakeMin) begin
-        fail($sformatf("ID-ordered event %08h taken %0d cycles after its close", rec.event_id,
-                       cycle - e.close_cycle));
+        fail($sformatf(
+             "ID-ordered event %08h taken %0d cycles after its close",
+             rec.event_id,
+             cycle - e.close_cycle
+             ));
       end
       last_sent_valid[d][c] = 1;
       last_sent_id[d][c] = rec.event_id;
@@ -420,14 +489,17 @@ module tb_evb_sched;
       for (int d = 0; d < NumDests; d++) begin
         done_valid[d] <= 1'b0;
         done[d] <= egress_done_t'({$urandom, $urandom});
+        if (event_valid[d]) note_offer(d, event_rec[d]);
         if (event_valid[d] && event_ready[d] && egress_busy[d]) begin
           check_dispatch(d, event_rec[d]);
           egress_next_valid[d]  = 1;
           egress_next_handle[d] = event_rec[d].handle;
+          egress_next_copy[d]   = event_rec[d].copy;
         end else if (event_valid[d] && event_ready[d]) begin
           check_dispatch(d, event_rec[d]);
           egress_busy[d]   = 1;
           egress_handle[d] = event_rec[d].handle;
+          egress_copy[d]   = event_rec[d].copy;
           egress_left[d]   = events[event_rec[d].handle].bytes / BeatBytes;
         end
         if (egress_busy[d] && !egress_hold[d]) begin
@@ -437,11 +509,17 @@ module tb_evb_sched;
             egress_done_t rec;
             rec.handle = egress_handle[d];
             rec.cls = events[egress_handle[d]].open.cls;
+            rec.copy = egress_copy[d];
             rec.bytes = event_bytes_t'(events[egress_handle[d]].bytes);
             done_valid[d] <= 1'b1;
             done[d] <= rec;
-            events[egress_handle[d]].done = 1;
-            class_bytes[rec.cls] += rec.bytes;
+            if (rec.copy) begin
+              note_copy_done(rec.handle);
+              mon_bytes += rec.bytes;
+            end else begin
+              events[egress_handle[d]].done = 1;
+              class_bytes[rec.cls] += rec.bytes;
+            end
             egress_busy[d] = 0;
             dones++;
 
@@ -449,6 +527,7 @@ module tb_evb_sched;
             if (egress_next_valid[d]) begin
               egress_busy[d] = 1;
               egress_handle[d] = egress_next_handle[d];
+              egress_copy[d] = egress_next_copy[d];
               egress_left[d] = events[egress_next_handle[d]].bytes / BeatBytes;
               egress_next_valid[d] = 0;
               back_to_back++;
@@ -457,7 +536,7 @@ module tb_evb_sched;
         end
         event_ready[d] <= (!egress_busy[d] || (ahead && !egress_next_valid[d])) && !chance(
             stall_pct
-        );
+        ) && !egress_refuse[d];
       end
 
       // Return the freed out-of-order places, never more than were closed
@@ -465,8 +544,12 @@ module tb_evb_sched;
         ooo_freed[c] += int'(out_of_order_freed[c]);
         ooo_held -= int'(out_of_order_freed[c]);
         if (ooo_freed[c] > ooo_closed[c]) begin
-          fail($sformatf("class %0d: %0d out-of-order places freed, only %0d closed", c,
-                         ooo_freed[c], ooo_closed[c]));
+          fail($sformatf(
+               "class %0d: %0d out-of-order places freed, only %0d closed",
+               c,
+               ooo_freed[c],
+               ooo_closed[c]
+               ));
         end
       end
 
@@ -478,6 +561,14 @@ module tb_evb_sched;
         end else if (!((e.closed && e.rec.discard) || e.done)) begin
           fail($sformatf(
                "early release of handle %0d closed %0d done %0d", release_handle, e.closed, e.done
+               ));
+        end else if (e.copied && (!e.copy_done || (e.keep && !e.walk_done))) begin
+          fail($sformatf(
+               "release of handle %0d with copy done %0d, keep %0d, walk done %0d",
+               release_handle,
+               e.copy_done,
+               e.keep,
+               e.walk_done
                ));
         end else begin
           events[release_handle].live = 0;
@@ -508,10 +599,16 @@ module tb_evb_sched;
       fail($sformatf("%s: %0d opened, %0d released", what, opened, released));
     end
     if (!idle) fail($sformatf("%s: scheduler not idle after draining", what));
+    check_mon_drained(what);
     for (int c = 0; c < NumClasses; c++) begin
       if (ooo_freed[c] != ooo_opened[c]) begin
-        fail($sformatf("%s: class %0d opened %0d out of order, %0d places freed", what, c,
-                       ooo_opened[c], ooo_freed[c]));
+        fail($sformatf(
+             "%s: class %0d opened %0d out of order, %0d places freed",
+             what,
+             c,
+             ooo_opened[c],
+             ooo_freed[c]
+             ));
       end
     end
     if (ooo_held != 0) fail($sformatf("%s: %0d out-of-order places still held", what, ooo_held));
@@ -527,7 +624,7 @@ module tb_evb_sched;
     while (issued < count || open_list.size() != 0) begin
       @(posedge clk);
       if (issued < count && free_handles.size() > 4 && open_requests.size() < 4 && chance(40)) begin
-        class_t cls;
+        class_t  cls;
         handle_t h;
         cls = class_t'($urandom);
         if (!(chance(ooo_pct) && try_open_ooo(cls, h))) begin
@@ -605,7 +702,7 @@ module tb_evb_sched;
 
   // Forget the out-of-order state, as a reset does
   function automatic void clear_ooo_model();
-    ooo_held = 0;
+    ooo_held  = 0;
     spare_ids = {};
     for (int c = 0; c < NumClasses; c++) begin
       ooo_opened[c] = 0;
@@ -656,8 +753,13 @@ module tb_evb_sched;
                events[got[i]].open.event_id, events[got[i]].ooo ? " (out of order)" : "",
                events[expected[i]].open.event_id);
       if (got[i] != expected[i]) begin
-        fail($sformatf("%s: event %0d sent is %08h, expected %08h", what, i,
-                       events[got[i]].open.event_id, events[expected[i]].open.event_id));
+        fail($sformatf(
+             "%s: event %0d sent is %08h, expected %08h",
+             what,
+             i,
+             events[got[i]].open.event_id,
+             events[expected[i]].open.event_id
+             ));
       end
     end
     sent_order[d][c] = {};
@@ -698,7 +800,7 @@ module tb_evb_sched;
     handle_t c;
     handle_t x;
     handle_t y;
-    handle_t h[$];
+    handle_t h [$];
     cfg.mode = ModeData;
     cfg.dest_enable = 4'b0001;
     set_class(1, 1, PolicyModulo, 8192);
@@ -782,10 +884,12 @@ module tb_evb_sched;
       event_id_t id;
       handle_t hn;
       cls = (k % 2 == 0) ? class_t'(1) : class_t'(3);
-      id = 32'h2000 + 32'(16 * k);
-      hn = request_open_id(cls, id + 8, 1024);
+      id  = 32'h2000 + 32'(16 * k);
+      hn  = request_open_id(cls, id + 8, 1024);
       all[cls].push_back(hn);
-      while (!ooo_allowed(cls, id + 4)) begin
+      while (!ooo_allowed(
+          cls, id + 4
+      )) begin
         ooo_refused++;
         @(posedge clk);
       end
@@ -938,6 +1042,7 @@ module tb_evb_sched;
   // Reset in mid-traffic, then an open in the first cycle after reset
   task automatic reset_midway();
     open_rec_t rec;
+    int first_serial;
     fork
       random_traffic(num_events);
     join_none
@@ -969,11 +1074,16 @@ module tb_evb_sched;
     sent_count = 0;
     discarded = 0;
     clear_ooo_model();
+    clear_mon_model();
     repeat (2) @(posedge clk);
     open_valid   <= 1'b0;
     closed_valid <= '0;
     event_ready  <= '0;
     done_valid   <= '0;
+    walk_done_valid <= 1'b0;
+    release_walk_ready <= 1'b0;
+    run_start    <= 1'b0;
+    for (int d = 0; d < NumDests; d++) egress_refuse[d] = 0;
     @(negedge clk);
     if (!idle) fail("not idle in reset");
 
@@ -1001,12 +1111,18 @@ module tb_evb_sched;
     events[rec.handle].sent = 0;
     events[rec.handle].done = 0;
     events[rec.handle].bytes = 256;
+    clear_mon_fields(rec.handle);
     opened++;
+    first_serial = events[rec.handle].serial;
     repeat (MinCloseDelay + 2) @(posedge clk);
     request_close(rec.handle, 0);
     random_traffic(num_events / 2);
     drain("after reset");
-    if (!events[rec.handle].done) fail("event opened in the first cycle after reset was not sent");
+    // The handle may have been released and reused since, which the release check allows only
+    // after the event was done
+    if (events[rec.handle].serial == first_serial && !events[rec.handle].done) begin
+      fail("event opened in the first cycle after reset was not sent");
+    end
   endtask
 
   // Stop a run that has events waiting and releases none
@@ -1075,7 +1191,7 @@ module tb_evb_sched;
     foreach (class_bytes[c]) class_bytes[c] = 0;
     clear_ooo_model();
     ooo_held_max = 0;
-    ooo_refused = 0;
+    ooo_refused  = 0;
     foreach (policy_checked[p]) policy_checked[p] = 0;
 
     cfg = '0;
@@ -1084,6 +1200,13 @@ module tb_evb_sched;
     for (int c = 0; c < NumClasses; c++) begin
       set_class(c, c[0], dest_policy_e'(c % 3), 8192);
     end
+    run_start = 1'b0;
+    release_walk_ready = 1'b0;
+    walk_done_valid = 1'b0;
+    walk_done = '0;
+    mon_room = '0;
+    clear_mon_model();
+    for (int d = 0; d < NumDests; d++) egress_refuse[d] = 0;
     open_valid = 1'b0;
     open_rec = '0;
     closed_valid = '0;
@@ -1110,6 +1233,14 @@ module tb_evb_sched;
       end
       "ooo_timeout": out_of_order_timeout();
       "ooo_full": out_of_order_full();
+      "mon_basic": mon_basic();
+      "mon_count": mon_count_test();
+      "mon_queue": mon_queue_full();
+      "mon_charge": mon_charge_limit();
+      "mon_hold": mon_hold_orders();
+      "mon_drr": mon_drr_share(num_events);
+      "mon_random": mon_random(num_events);
+      "mon_reset": mon_reset();
       "policies": begin
         // Each policy in trigger mode, then hint falling back in data mode
         cfg.dest_enable = 4'b1011;
@@ -1146,6 +1277,7 @@ module tb_evb_sched;
     $display("tb_evb_sched: out of order: %0d opened, %0d places at most", ooo_opened.sum(),
              ooo_held_max);
     if (ooo_pct > 0 && ooo_opened.sum() == 0) fail("no out-of-order open was made");
+    report_mon();
     $display("tb_evb_sched: shortest time from close to the event taken by its output: %0d cycles",
              min_latency);
     if (errors == 0) begin

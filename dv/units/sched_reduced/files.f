@@ -1,5 +1,6 @@
 +define+EVB_BUILD_REDUCED
 -f rtl/evb_sim.f
++incdir+dv/units/sched
 dv/units/sched/tb_evb_sched.sv
 -f dv/formal/checks.f
 dv/formal/evb_rr_arb_bind.sv
