@@ -40,6 +40,7 @@ rtl/evb_id_window.sv
 rtl/evb_id_lane.sv
 rtl/evb_event_table.sv
 rtl/evb_timeout.sv
+rtl/evb_admit_room.sv
 rtl/evb_admit.sv
 rtl/evb_busy.sv
 rtl/evb_dest_select.sv

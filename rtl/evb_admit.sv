@@ -7,7 +7,7 @@ module evb_admit
 (
     input logic clk_i,
     input logic rst_ni,
-    // The unit reads only the class sizes, thresholds and monitoring cap
+    // The unit reads only the class settings, BUSY levels and monitoring cap
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -64,7 +64,6 @@ module evb_admit
   localparam int unsigned GroupSumW = FragCellsW + 2;
   localparam int unsigned FreeCountW = $clog2(NumFreeSlots + 1);
   localparam int unsigned HoldWindow = 4;
-  localparam int unsigned ChargeWindow = 3;
   localparam int unsigned CreditSumW = FragCellsW + 2;
   localparam int unsigned ReleaseDelay = 5;
   localparam int unsigned ReinitGuard = 4;
@@ -150,22 +149,11 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 pending_class_q;
   acct_t       [  NumClasses-1:0]                 pending_class_plus_q;
 
-  // Monitoring charges
-  acct_t                                          charge_now;
-  acct_t                                          return_now;
-  acct_t                                          charged_q;
-  logic        [ChargeWindow-1:0]                 charge_seen_q;
-  acct_t       [ChargeWindow-1:0]                 charge_history_q;
-  acct_t                                          pending_charge_q;
+  // Monitoring accounts
+  acct_t                                          charged;
+  acct_t                                          leaked;
   logic                                           charge_blackout;
-  logic                                           charge_blackout_q;
-  acct_t                                          step_cells_q;
-  acct_t                                          recent_cells_q;
-  acct_t                                          cap_room_q;
-  acct_t                                          pool_room_q;
-  acct_t                                          room_base_q;
-  acct_t                                          room_d;
-  acct_t                                          room_q;
+  logic                                           charge_blackout_end;
 
   // Reservable cells
   acct_t       [  NumClasses-1:0]                 shared_available5_q;
@@ -380,8 +368,8 @@ module evb_admit
   end
 
   // Stage 2: shared use now and after one more event, and pair sums
-  // The monitoring charges join the first pair, so from stage 3 on the free
-  // shared cells are net of them.
+  // The monitoring charges join the first pair and the leaked cells the
+  // second, so from stage 3 on the free shared cells are net of both.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared2_q       <= '0;
@@ -397,9 +385,9 @@ module evb_admit
       end
       slack2_q <= slack1_q;
       shared_pair2_q[0] <= (over_q[0][AcctW-1] ? '0 : over_q[0]) +
-          (over_q[1][AcctW-1] ? '0 : over_q[1]) + charged_q;
+          (over_q[1][AcctW-1] ? '0 : over_q[1]) + charged;
       shared_pair2_q[1] <= (over_q[2][AcctW-1] ? '0 : over_q[2]) +
-          (over_q[3][AcctW-1] ? '0 : over_q[3]);
+          (over_q[3][AcctW-1] ? '0 : over_q[3]) + leaked;
     end
   end
 
@@ -574,110 +562,44 @@ module evb_admit
       release_delay_q <= {release_delay_q[ReleaseDelay-2:0], (return_q != '0) || reinit_i};
       settle_done_q   <= (settle_q == '0);
       if (release_delay_q[ReleaseDelay-1] || table_release_i ||
-          ((settle_q == '0) && !settle_done_q) || (charge_blackout_q && !charge_blackout)) begin
+          ((settle_q == '0) && !settle_done_q) || charge_blackout_end) begin
         release_count_q <= release_count_q + 1'b1;
       end
     end
   end
 
-  // Sum the charges of this cycle and take the return
-  always_comb begin
-    charge_now = '0;
-    for (int s = 0; s < NumCommitSlots; s++) begin
-      if (mon_charge_valid_i[s]) begin
-        charge_now = charge_now + acct_t'(mon_charge_cells_i[s]);
-      end
-    end
-    return_now = mon_return_valid_i ? acct_t'(mon_return_cells_i) : '0;
-  end
-
-  // Count the charged cells
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      charged_q <= '0;
-    end else if (reinit_i) begin
-      charged_q <= '0;
-    end else begin
-      charged_q <= charged_q + charge_now - return_now;
-    end
-  end
-
-  // Track the charges that stage 4 does not see yet
-  // Stage 4 takes the charge count three cycles after it moves, so the last
-  // three charges and the one of this cycle are in flight.
-  assign charge_blackout = (mon_charge_valid_i != '0) || (charge_seen_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      charge_seen_q     <= '0;
-      charge_history_q  <= '0;
-      pending_charge_q  <= '0;
-      charge_blackout_q <= 1'b0;
-    end else begin
-      charge_seen_q     <= {charge_seen_q[ChargeWindow-2:0], mon_charge_valid_i != '0};
-      charge_history_q  <= {charge_history_q[ChargeWindow-2:0], charge_now};
-      pending_charge_q  <= pending_charge_q + charge_now - charge_history_q[ChargeWindow-1];
-      charge_blackout_q <= charge_blackout;
-    end
-  end
-
-  // Room for charges, first the cap and the pool apart
-  // Both terms start from the state of two cycles back. The pool term already
-  // sets aside two of the largest events, for the open that holds in the next
-  // cycle and the open the table may decide then.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_room_q  <= '0;
-      pool_room_q <= '0;
-    end else begin
-      cap_room_q  <= cap_q - charged_q;
-      pool_room_q <= pool_less4_q - pending_all_q - pending_charge_q;
-    end
-  end
-
-  // Take the smaller term
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_base_q <= '0;
-    end else if (pool_room_q[AcctW-1]) begin
-      room_base_q <= '0;
-    end else begin
-      room_base_q <= (cap_room_q < pool_room_q) ? cap_room_q : pool_room_q;
-    end
-  end
-
-  // Keep the holds and charges of the last two cycles
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_cells_q   <= '0;
-      recent_cells_q <= '0;
-    end else begin
-      step_cells_q   <= charge_now + hold_cells_now;
-      recent_cells_q <= charge_now + hold_cells_now + step_cells_q;
-    end
-  end
-
-  // Take out what moved since and register the room
-  always_comb begin
-    room_d = room_base_q - recent_cells_q - charge_now - hold_cells_now;
-    if (room_d[AcctW-1] || !cfg_valid_q || cfg_changed || (settle_q != '0) || reinit_i) begin
-      room_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_q <= '0;
-    end else begin
-      room_q <= room_d;
-    end
-  end
+  // Charge and leak accounts and the room for charges
+  evb_admit_room #(
+      .AcctW(AcctW)
+  ) u_room (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .reinit_i          (reinit_i),
+      .cfg_valid_i       (cfg_valid_q),
+      .cfg_changed_i     (cfg_changed),
+      .settling_i        (settle_q != '0),
+      .cap_i             (cap_q),
+      .pool_free_i       (pool_less4_q),
+      .pending_holds_i   (pending_all_q),
+      .hold_cells_i      (hold_cells_now),
+      .reservable_i      (reservable_q),
+      .mon_charge_valid_i(mon_charge_valid_i),
+      .mon_charge_cells_i(mon_charge_cells_i),
+      .mon_return_valid_i(mon_return_valid_i),
+      .mon_return_cells_i(mon_return_cells_i),
+      .mon_leak_cells_i  (mon_leak_cells_i),
+      .charged_o         (charged),
+      .leaked_o          (leaked),
+      .blackout_o        (charge_blackout),
+      .blackout_end_o    (charge_blackout_end),
+      .mon_room_o        (mon_room_o)
+  );
 
   assign admit_ok_o      = admit_ok_q;
   assign release_count_o = release_count_q;
   assign reservable_o    = reservable_q;
-  assign mon_room_o      = cell_count_t'(room_q);
-  assign mon_charged_o   = cell_count_t'(charged_q);
+  assign mon_charged_o   = cell_count_t'(charged);
 
 `ifndef SYNTHESIS
   // The table decides an open on the flags of one cycle and holds in the next
@@ -704,22 +626,24 @@ module evb_admit
   // Charges leave the count as soon as a release walk ends, which can be a
   // few cycles before the allocator counts the last of its frees
   localparam int unsigned ChargeLag = 6;
-  acct_t [ChargeLag-1:0] charged_delay_q;
-  acct_t charged_covering;
+  acct_t monitor_total;
+  acct_t [ChargeLag-1:0] monitor_delay_q;
+  acct_t monitor_covering;
+  assign monitor_total = charged + leaked;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      charged_delay_q <= '0;
+      monitor_delay_q <= '0;
     end else begin
-      charged_delay_q <= {charged_delay_q[ChargeLag-2:0], charged_q};
+      monitor_delay_q <= {monitor_delay_q[ChargeLag-2:0], monitor_total};
     end
   end
   logic allocated_covered;
   always_comb begin
-    charged_covering = charged_q;
+    monitor_covering = monitor_total;
     for (int i = 0; i < ChargeLag; i++) begin
-      if (charged_delay_q[i] > charged_covering) charged_covering = charged_delay_q[i];
+      if (monitor_delay_q[i] > monitor_covering) monitor_covering = monitor_delay_q[i];
     end
-    allocated_covered = acct_t'(allocated_cells_i) <= ledger_total + charged_covering;
+    allocated_covered = acct_t'(allocated_cells_i) <= ledger_total + monitor_covering;
   end
 
   logic [NumClasses-1:0] used_negative;
@@ -746,18 +670,8 @@ module evb_admit
   `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, release_count_o, reservable_o, mon_room_o,
                                    mon_charged_o})
 
-  // Check the charges and the room
-  `EVB_ASSERT(ChargedNeverNegative, !charged_q[AcctW-1])
-  `EVB_ASSERT(ChargesWithinCap, cfg_valid_q && (settle_q == '0) |-> charged_q <= cap_q)
-  `EVB_ASSERT(RoomWithinCap, (room_q != '0) |-> room_q <= cap_q - charged_q)
-  `EVB_ASSERT(ChargesWithinRoom, charge_now <= room_q)
-  `EVB_ASSERT(ReturnWithinCharges, return_now <= charged_q + charge_now)
-  `EVB_ASSERT_KNOWN(ChargesKnown, {mon_charge_valid_i, mon_return_valid_i})
-  `EVB_COVER(ChargeRoomCapped, (cap_room_q <= pool_room_q) && (cap_room_q < (two_events_q >>> 1)))
-  `EVB_COVER(ChargeRoomPoolBound,
-             (pool_room_q < cap_room_q) && (pool_room_q < (two_events_q >>> 1)))
-  `EVB_COVER(TwoChargesInOneCycle, mon_charge_valid_i == '1)
-  `EVB_COVER(AdmitAfterBlackout, charge_blackout_q && !charge_blackout && (admit_ok_d != '0))
+  // Check the blackout
+  `EVB_COVER(AdmitAfterBlackout, charge_blackout_end && (admit_ok_d != '0))
   `EVB_ASSERT_KNOWN(HoldKnown, hold_valid_i ? hold_cls_i : '0)
   `EVB_COVER(BackToBackHolds, hold_valid_i && hold_history_q[0].valid)
   `EVB_COVER(AdmitThroughPool, admit_ok_q != '0 && below_threshold4_q != '0)

@@ -4,9 +4,14 @@ module tb_evb_admit;
   import evb_pkg::*;
 
   localparam int unsigned MaxEvents = 256;
-  localparam int unsigned QuietCycles = 14;
+  localparam int unsigned QuietCycles = 22;
   localparam int unsigned WakeLimit = 20;
   localparam int unsigned MaxCharges = 64;
+
+  // What the reference knows of BUSY cause 0
+  localparam int SpaceClear = 0;
+  localparam int SpaceBusy = 1;
+  localparam int SpaceUnknown = 2;
 
   // One open event of the reference, with its cells by state
   typedef struct {
@@ -54,6 +59,7 @@ module tb_evb_admit;
   cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
   logic mon_return_valid;
   cell_count_t mon_return_cells;
+  cell_count_t mon_leak_cells;
   cell_count_t mon_charged;
   logic [NumDests-1:0] credit_valid;
   class_credit_t [NumDests-1:0] credit;
@@ -71,6 +77,10 @@ module tb_evb_admit;
   int held_free_count;
   int return_count;
   int room_checks;
+  int headroom_checks;
+  int headroom_limited;
+  int leak_count;
+  int space_state;
   int errors;
   int safety_checks;
   int exact_checks;
@@ -110,6 +120,7 @@ module tb_evb_admit;
       .mon_charge_cells_i(mon_charge_cells),
       .mon_return_valid_i(mon_return_valid),
       .mon_return_cells_i(mon_return_cells),
+      .mon_leak_cells_i(mon_leak_cells),
       .mon_charged_o(mon_charged),
       .credit_valid_i(credit_valid),
       .credit_i(credit),
@@ -145,10 +156,10 @@ module tb_evb_admit;
     return max0(used[c] - reserve_of(c));
   endfunction
 
-  // Charges are taken from the shared pool
+  // Charges and leaked cells are taken from the shared pool
   function automatic longint free_shared();
     longint pool;
-    pool = NumCells - charged;
+    pool = NumCells - charged - leaked;
     for (int c = 0; c < NumClasses; c++) pool -= reserve_of(c) + shared_use(c);
     return pool;
   endfunction
@@ -213,6 +224,58 @@ module tb_evb_admit;
     return (total > NumCells) ? NumCells : total;
   endfunction
 
+  // BUSY cause 0 watches the enabled lossless classes
+  function automatic bit watched(int c);
+    return cfg.cls[c].lossless && (cfg.cls[c].expected_enabled != '0);
+  endfunction
+
+  function automatic longint space_level();
+    return longint'(cfg.xoff_cells) + longint'(cfg.headroom_cells);
+  endfunction
+
+  // Cells a charge may take before a watched class falls below the BUSY
+  // level: a charge of X lowers the free shared cells by X and the threshold
+  // room by X times alpha, so the slack is divided by alpha, at least 1
+  function automatic longint headroom_room();
+    longint room;
+    room = NumCells;
+    for (int c = 0; c < NumClasses; c++) begin
+      longint slack;
+      longint divisor;
+      if (!watched(c)) continue;
+      slack   = ideal_reservable(c) - space_level();
+      divisor = (alpha_log2(c) > 0) ? (longint'(1) << alpha_log2(c)) : 1;
+      slack   = (slack < 0) ? 0 : slack / divisor;
+      if (slack < room) room = slack;
+    end
+    return room;
+  endfunction
+
+  // Follow cause 0 at a settled point: set below the level, released above
+  // XON, kept in between
+  task automatic update_space();
+    bit low;
+    bit high;
+    low  = 0;
+    high = 1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!watched(c)) continue;
+      if (ideal_reservable(c) < space_level()) low = 1;
+      if (!(ideal_reservable(c) > longint'(cfg.xon_cells))) high = 0;
+    end
+    if (low) space_state = SpaceBusy;
+    else if (high) space_state = SpaceClear;
+  endtask
+
+  // The room of a settled state with no race, from the three terms
+  function automatic longint expected_room();
+    longint room;
+    if (cfg.invalid || space_state != SpaceClear) return 0;
+    room = min2(longint'(cfg.mon_cells) - charged, free_shared() - 2 * largest_event());
+    room = min2(room, headroom_room());
+    return max0(room);
+  endfunction
+
   // Derive the loaded fields as the configuration load does
   task automatic derive_config();
     longint total;
@@ -230,13 +293,20 @@ module tb_evb_admit;
       total += cfg.cls[c].effective_reserved;
     end
     cfg.invalid = (total > NumCells) || (cfg.mon_cells > NumCells);
+    space_state = SpaceUnknown;
   endtask
 
   // Random class setup; reserve_style picks zero, small, or whole-buffer reservations
   task automatic random_config(int reserve_style, int signed alpha);
     longint others;
     cfg = '0;
-    cfg.mon_cells = cell_count_t'(($urandom_range(1) == 1) ? NumCells : $urandom_range(NumCells / 4));
+    cfg.mon_cells =
+        cell_count_t'(($urandom_range(1) == 1) ? NumCells : $urandom_range(NumCells / 4));
+    if ($urandom_range(2) != 0) begin
+      cfg.xoff_cells = cell_count_t'($urandom_range(NumCells / 2));
+      cfg.headroom_cells = cell_count_t'($urandom_range(NumCells / 4));
+      cfg.xon_cells = cell_count_t'($urandom_range(NumCells));
+    end
     cfg.port_enable = port_mask_t'($urandom);
     if (cfg.port_enable == '0) cfg.port_enable = '1;
     for (int c = 0; c < NumClasses; c++) begin
@@ -245,6 +315,7 @@ module tb_evb_admit;
       if ((cfg.cls[c].expected & cfg.port_enable) == '0) cfg.cls[c].expected = cfg.port_enable;
       cfg.cls[c].frag_max_cells = frag_cells_t'($urandom_range(1, NumCells / (NumPorts * 16) + 1));
       cfg.cls[c].alpha_log2 = 3'(alpha);
+      if ($urandom_range(3) == 0) cfg.cls[c].alpha_log2 = 3'($urandom_range(7));
       case (reserve_style)
         0: cfg.cls[c].reserved_cells = '0;
         1: cfg.cls[c].reserved_cells = cell_count_t'($urandom_range(NumCells / 8));
@@ -280,6 +351,7 @@ module tb_evb_admit;
     mon_charge_cells = '0;
     mon_return_valid = 1'b0;
     mon_return_cells = '0;
+    mon_leak_cells = '0;
     credit_valid = '0;
     credit = '0;
   endtask
@@ -343,8 +415,8 @@ module tb_evb_admit;
     end
     if (total > NumCells) fail($sformatf("ledger total %0d above the buffer", total));
     if (free_shared() < 0) begin
-      fail($sformatf("charges %0d and class use leave %0d free shared cells", charged,
-                     free_shared()));
+      fail($sformatf("charges %0d and class use leave %0d free shared cells", charged, free_shared()
+           ));
     end
     if (charged > longint'(cfg.mon_cells)) begin
       fail($sformatf("charges %0d above the cap %0d", charged, cfg.mon_cells));
@@ -353,8 +425,23 @@ module tb_evb_admit;
       fail($sformatf("MON_CHARGED %0d, expected %0d", mon_charged, charged));
     end
     if (longint'(mon_room) > longint'(cfg.mon_cells) - charged) begin
-      fail($sformatf("room %0d above the cap %0d less the charges %0d", mon_room, cfg.mon_cells,
-                     charged));
+      fail($sformatf(
+           "room %0d above the cap %0d less the charges %0d", mon_room, cfg.mon_cells, charged));
+    end
+    check_headroom_bound();
+  endtask
+
+  // In every cycle the room stays within what the watched classes can give
+  // up, after every hold the unit has been sent; the hold driven now is not
+  // sent yet
+  task automatic check_headroom_bound();
+    longint bound;
+    if (hold_valid) used[hold_cls] -= event_of(int'(hold_cls));
+    bound = headroom_room();
+    if (hold_valid) used[hold_cls] += event_of(int'(hold_cls));
+    headroom_checks++;
+    if (longint'(mon_room) > bound) begin
+      fail($sformatf("room %0d above the headroom bound %0d", mon_room, bound));
     end
   endtask
 
@@ -365,15 +452,29 @@ module tb_evb_admit;
   task automatic check_room(string where);
     longint high;
     longint low;
+    longint headroom;
     room_checks++;
+    update_space();
+    headroom = headroom_room();
     high = min2(longint'(cfg.mon_cells) - charged, free_shared());
-    low  = min2(longint'(cfg.mon_cells) - charged, free_shared() - 2 * largest_event());
-    if (cfg.invalid) high = 0;
+    low = min2(longint'(cfg.mon_cells) - charged, free_shared() - 2 * largest_event());
+    if (headroom < low) headroom_limited++;
+    high = min2(high, headroom);
+    low  = min2(low, headroom);
+    if (cfg.invalid || space_state == SpaceBusy) high = 0;
     high = max0(high);
     low  = min2(max0(low), high);
+    if (space_state == SpaceUnknown) low = 0;
     if (longint'(mon_room) > high || longint'(mon_room) < low) begin
-      fail($sformatf("%s: room %0d, expected %0d to %0d (charged %0d, free shared %0d)", where,
-                     mon_room, low, high, charged, free_shared()));
+      fail($sformatf(
+           "%s: room %0d, expected %0d to %0d (charged %0d, free shared %0d)",
+           where,
+           mon_room,
+           low,
+           high,
+           charged,
+           free_shared()
+           ));
     end
   endtask
 
@@ -475,8 +576,8 @@ module tb_evb_admit;
       r = free_charge_slot();
       if (r < 0) return;
       charges[r].active = 1;
-      charges[r].cells = int'(cells);
-      charges[r].held = 0;
+      charges[r].cells  = int'(cells);
+      charges[r].held   = 0;
       charged += cells;
       charge_count++;
       mon_charge_valid[s] = 1'b1;
@@ -484,15 +585,18 @@ module tb_evb_admit;
     end
   endtask
 
-  // Return one charge, less the cells a release walk could not reach
+  // Return one charge whole; the cells a release walk could not reach are
+  // leaked until the next reinit
   task automatic return_charge(int r, bit leave_unreached);
     int unreached;
     unreached = leave_unreached ? charges[r].held : 0;
     if (!leave_unreached && charges[r].held != 0) return;
     mon_return_valid = 1'b1;
-    mon_return_cells = cell_count_t'(charges[r].cells - unreached);
-    charged -= charges[r].cells - unreached;
+    mon_return_cells = cell_count_t'(charges[r].cells);
+    mon_leak_cells   = cell_count_t'(unreached);
+    charged -= charges[r].cells;
     leaked += unreached;
+    if (unreached != 0) leak_count++;
     charges[r].active = 0;
     return_count++;
   endtask
@@ -519,13 +623,14 @@ module tb_evb_admit;
         if (e >= 0 && r >= 0) begin
           int cells;
           cells = $urandom_range(1, events[e].allocated);
-          if (cells > charges[r].cells - charges[r].held) cells = charges[r].cells - charges[r].held;
+          if (cells > charges[r].cells - charges[r].held)
+            cells = charges[r].cells - charges[r].held;
           if (cells > int'(MaxFragCells)) cells = MaxFragCells;
           events[e].allocated -= cells;
           used[events[e].cls] -= cells;
           charges[r].held += cells;
           credit_valid[d] = 1'b1;
-          credit[d].cls = class_t'(events[e].cls);
+          credit[d].cls   = class_t'(events[e].cls);
           credit[d].cells = frag_cells_t'(cells);
           credit_count++;
         end
@@ -540,9 +645,9 @@ module tb_evb_admit;
           charges[r].held--;
           allocated_total--;
           free_valid[f] = 1'b1;
-          free[f].held = 1'b1;
-          free[f].cls = class_t'($urandom_range(NumClasses - 1));
-          free[f].addr = cell_addr_t'($urandom);
+          free[f].held  = 1'b1;
+          free[f].cls   = class_t'($urandom_range(NumClasses - 1));
+          free[f].addr  = cell_addr_t'($urandom);
           held_free_count++;
         end
       end
@@ -565,6 +670,7 @@ module tb_evb_admit;
     int e;
     int port;
     drive_idle();
+    space_state = SpaceUnknown;
 
     // Open when a flag allows it
     if (allow_holds && ($urandom_range(99) < hold_percent)) begin
@@ -919,7 +1025,8 @@ module tb_evb_admit;
     drive_idle();
   endtask
 
-  // Small events of every class and a cap well below the pool
+  // Small events of every class and a cap well below the pool; the lossless
+  // class keeps alpha 1, so its headroom term stays above the pool term
   task automatic monitor_config(longint cap);
     cfg = '0;
     cfg.port_enable = '1;
@@ -928,7 +1035,7 @@ module tb_evb_admit;
       cfg.cls[c].lossless = (c == 0);
       cfg.cls[c].expected = port_mask_t'(1);
       cfg.cls[c].frag_max_cells = frag_cells_t'(c + 1);
-      cfg.cls[c].alpha_log2 = 3'd3;
+      cfg.cls[c].alpha_log2 = (c == 0) ? 3'd0 : 3'd3;
     end
     derive_config();
   endtask
@@ -955,7 +1062,8 @@ module tb_evb_admit;
     if (mon_room != '0) fail("room above zero in the cycle after the cap was filled");
     settle("cap exactly full");
     expect_room(0, "cap exactly full");
-    if (longint'(mon_charged) != cap) fail($sformatf("MON_CHARGED %0d with the cap full", mon_charged));
+    if (longint'(mon_charged) != cap)
+      fail($sformatf("MON_CHARGED %0d with the cap full", mon_charged));
     return_cycle(25);
     settle("after a return");
     expect_room(25, "after a return");
@@ -983,15 +1091,15 @@ module tb_evb_admit;
       allocated_total += 1;
       used[events[e].cls] -= 1;
       credit_valid[2] = 1'b1;
-      credit[2].cls = class_t'(events[e].cls);
+      credit[2].cls   = class_t'(events[e].cls);
       credit[2].cells = frag_cells_t'(1);
       credit_count++;
       step();
       settle("keep credit");
       drive_idle();
       free_valid[1] = 1'b1;
-      free[1].held = 1'b1;
-      free[1].cls = class_t'(events[e].cls);
+      free[1].held  = 1'b1;
+      free[1].cls   = class_t'(events[e].cls);
       held_free_count++;
       step();
       settle("held free");
@@ -1006,21 +1114,38 @@ module tb_evb_admit;
     settle("after reinit");
     expect_room(cap, "after reinit");
 
-    // Cells behind a broken chain stay charged until the reinit
-    charge_cycle(40, 0);
-    for (int r = 0; r < MaxCharges; r++) if (charges[r].active) charges[r].held = 12;
-    allocated_total += 12;
-    drive_idle();
-    for (int r = 0; r < MaxCharges; r++) if (charges[r].active) return_charge(r, 1'b1);
-    step();
-    settle("cells left behind a broken chain");
-    expect_room(cap - 12, "cells left behind a broken chain");
-    reinit = 1'b1;
-    step();
-    reinit = 1'b0;
-    clear_reference();
-    settle("after the leak reinit");
-    expect_room(cap, "after the leak reinit");
+    // Cells behind a broken chain leave the cap but stay out of the pool
+    // until the reinit
+    begin
+      cell_count_t reservable_before;
+      reservable_before = reservable[0];
+      charge_cycle(40, 0);
+      for (int r = 0; r < MaxCharges; r++) if (charges[r].active) charges[r].held = 12;
+      allocated_total += 12;
+      drive_idle();
+      for (int r = 0; r < MaxCharges; r++) if (charges[r].active) return_charge(r, 1'b1);
+      step();
+      settle("cells left behind a broken chain");
+      expect_room(cap, "cells left behind a broken chain");
+      if (mon_charged != '0) fail($sformatf("MON_CHARGED %0d after a whole return", mon_charged));
+      if (longint'(reservable_before) - longint'(reservable[0]) != 12) begin
+        fail($sformatf(
+             "reservable %0d before the leak and %0d after it", reservable_before, reservable[0]));
+      end
+      reinit = 1'b1;
+      step();
+      reinit = 1'b0;
+      clear_reference();
+      settle("after the leak reinit");
+      expect_room(cap, "after the leak reinit");
+      if (reservable[0] != reservable_before) begin
+        fail($sformatf(
+             "reservable %0d after the leak reinit, %0d before the leak",
+             reservable[0],
+             reservable_before
+             ));
+      end
+    end
 
     // The pool limits the room once the cap is the whole buffer
     monitor_config(NumCells);
@@ -1089,6 +1214,249 @@ module tb_evb_admit;
     settle("after the charge settled");
   endtask
 
+  // Hold one event of class c and let it reach every output
+  task automatic hold_and_wait(int c);
+    drive_idle();
+    open_event(c);
+    step();
+    drive_idle();
+    repeat (QuietCycles) begin
+      step();
+      check_safety();
+    end
+  endtask
+
+  // Commit one uncommitted event of class c, returning its whole share
+  task automatic release_event(int c);
+    drive_idle();
+    for (int e = 0; e < MaxEvents; e++) begin
+      if (events[e].active && !events[e].committed && events[e].cls == c &&
+          events[e].unseen == int'(event_of(
+              c
+          ))) begin
+        events[e].committed = 1;
+        unseen_return_valid[0] = 1'b1;
+        unseen_return_cls[0] = class_t'(c);
+        unseen_return_cells[0] = cell_count_t'(events[e].unseen);
+        used[c] -= events[e].unseen;
+        events[e].unseen = 0;
+        break;
+      end
+    end
+    step();
+    check_safety();
+    drive_idle();
+  endtask
+
+  // Charge, then return the charge whole with some of its cells leaked
+  task automatic leak_cycle(longint cells, int unreached);
+    charge_cycle(cells, 0);
+    for (int r = 0; r < MaxCharges; r++) begin
+      if (charges[r].active && charges[r].cells == cells && charges[r].held == 0) begin
+        charges[r].held = unreached;
+        allocated_total += unreached;
+        drive_idle();
+        return_charge(r, 1'b1);
+        break;
+      end
+    end
+    step();
+    check_safety();
+    drive_idle();
+  endtask
+
+  // Set the BUSY space level and XON
+  task automatic set_levels(longint level, longint xon);
+    cfg.xoff_cells = cell_count_t'(level / 2);
+    cfg.headroom_cells = cell_count_t'(level - level / 2);
+    cfg.xon_cells = cell_count_t'(xon);
+    derive_config();
+    repeat (QuietCycles) step();
+  endtask
+
+  // Directed cases of the headroom term and the leaked cells
+  task automatic headroom_cases();
+    longint event_1;
+    longint level;
+    longint slack;
+    longint room_before;
+    longint k;
+    $display("tb_evb_admit: headroom and leaked cells");
+    charges_on = 0;
+
+    // A lossless class near the BUSY level: the room is its slack, then zero,
+    // held at zero while cause 0 stays up, and back once XON is passed. Class
+    // 0 reserves two events of class 1, so the lossy class 1 and the lossless
+    // class 3 with no enabled port fall below the level first and do not
+    // limit the room.
+    reinitialize();
+    cfg = '0;
+    cfg.port_enable = '1;
+    cfg.port_enable[NumPorts-1] = 1'b0;
+    cfg.mon_cells = cell_count_t'(NumCells);
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.cls[c].expected = port_mask_t'(1);
+      cfg.cls[c].frag_max_cells = frag_cells_t'(1);
+    end
+    cfg.cls[0].lossless = 1'b1;
+    cfg.cls[0].expected = '1;
+    cfg.cls[1].expected = '1;
+    cfg.cls[1].alpha_log2 = 3'd3;
+    cfg.cls[1].frag_max_cells = frag_cells_t'(NumCells / (NumPorts * 64));
+    cfg.cls[3].lossless = 1'b1;
+    cfg.cls[3].expected = '0;
+    cfg.cls[3].expected[NumPorts-1] = 1'b1;
+    derive_config();
+    event_1 = event_of(1);
+    cfg.cls[0].reserved_cells = cell_count_t'(2 * event_1);
+    derive_config();
+    level = NumCells / 2;
+    set_levels(level, level + 2 * event_1);
+    settle("headroom start");
+    expect_room(expected_room(), "headroom start");
+    expect_room(ideal_reservable(0) - level, "headroom start, slack of class 0");
+
+    while (ideal_reservable(
+        0
+    ) - level >= event_1) begin
+      if (admit_ok[1] !== 1'b1) begin
+        fail("class 1 refused while filling toward the level");
+        break;
+      end
+      hold_and_wait(1);
+    end
+    settle("just above the level");
+    slack = ideal_reservable(0) - level;
+    if (slack <= 0 || ideal_reservable(1) >= level || ideal_reservable(3) >= level) begin
+      fail($sformatf(
+           "setup: slack %0d, class 1 %0d, class 3 %0d",
+           slack,
+           ideal_reservable(
+               1
+           ),
+           ideal_reservable(
+               3
+           )
+           ));
+    end
+    expect_room(slack, "just above the level");
+    expect_room(expected_room(), "just above the level");
+
+    hold_and_wait(1);
+    settle("below the level");
+    if (space_state != SpaceBusy) fail("class 0 not below the level");
+    if (longint'(reservable[0]) >= level) fail("reservable of class 0 not below the level");
+    expect_room(0, "below the level");
+
+    release_event(1);
+    settle("between the level and XON");
+    if (ideal_reservable(0) <= level || space_state != SpaceBusy) begin
+      fail($sformatf("setup: class 0 at %0d in the XON band", ideal_reservable(0)));
+    end
+    expect_room(0, "between the level and XON");
+
+    repeat (3) release_event(1);
+    settle("above XON");
+    if (space_state != SpaceClear) fail("cause 0 not released above XON");
+    expect_room(ideal_reservable(0) - level, "above XON");
+    expect_room(expected_room(), "above XON");
+
+    // A charge of the whole room leaves class 0 exactly at the level
+    charge_cycle(longint'(mon_room), 0);
+    settle("whole room charged");
+    if (longint'(reservable[0]) != level) begin
+      fail($sformatf("reservable %0d after the whole room, level %0d", reservable[0], level));
+    end
+    expect_room(0, "whole room charged");
+
+    // Alpha 8: a charge takes eight times its size from the threshold room,
+    // so the room is an eighth of the slack
+    reinitialize();
+    cfg = '0;
+    cfg.port_enable = '1;
+    cfg.mon_cells = cell_count_t'(NumCells);
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.cls[c].expected = port_mask_t'(1);
+      cfg.cls[c].frag_max_cells = frag_cells_t'(1);
+    end
+    cfg.cls[0].lossless = 1'b1;
+    cfg.cls[0].expected = '1;
+    cfg.cls[0].alpha_log2 = 3'd3;
+    cfg.cls[2].reserved_cells = cell_count_t'(NumCells - 2048);
+    derive_config();
+    repeat (QuietCycles) step();
+    settle("alpha 8 start");
+    while (8 * free_shared() - shared_use(
+        0
+    ) >= free_shared()) begin
+      if (admit_ok[0] !== 1'b1) break;
+      hold_and_wait(0);
+    end
+    settle("alpha 8 threshold limited");
+    if (ideal_reservable(0) < 19 || 8 * free_shared() - shared_use(0) >= free_shared()) begin
+      fail($sformatf(
+           "setup: class 0 reservable %0d, free shared %0d", ideal_reservable(0), free_shared()));
+    end
+    k = ((ideal_reservable(0) - 3) / 8) / 2;
+    level = ideal_reservable(0) - 8 * k - 3;
+    set_levels(level, 0);
+    settle("alpha 8 level");
+    expect_room(k, "alpha 8 level");
+    expect_room(expected_room(), "alpha 8 level");
+    charge_cycle(k, 0);
+    settle("alpha 8 room charged");
+    if (longint'(reservable[0]) != level + 3) begin
+      fail(
+          $sformatf(
+          "alpha 8: reservable %0d after a charge of %0d, expected %0d", reservable[0], k, level + 3
+          ));
+    end
+    expect_room(0, "alpha 8 room charged");
+    return_cycle(k);
+    settle("alpha 8 charge returned");
+    expect_room(k, "alpha 8 charge returned");
+
+    // Leaked cells lower the pool term by their count until the reinit
+    reinitialize();
+    monitor_config(NumCells);
+    repeat (QuietCycles) step();
+    settle("pool term before a leak");
+    room_before = longint'(mon_room);
+    expect_room(expected_room(), "pool term before a leak");
+    leak_cycle(50, 20);
+    settle("pool term after a leak");
+    expect_room(room_before - 20, "pool term after a leak");
+    if (mon_charged != '0) fail($sformatf("MON_CHARGED %0d after a leak", mon_charged));
+    leak_cycle(30, 30);
+    settle("pool term after a second leak");
+    expect_room(room_before - 50, "pool term after a second leak");
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    settle("pool term after the reinit");
+    expect_room(room_before, "pool term after the reinit");
+
+    // Leaked cells lower the headroom term of an alpha 8 class by an eighth
+    cfg.cls[0].alpha_log2 = 3'd3;
+    set_levels(NumCells / 2, 0);
+    settle("headroom term before a leak");
+    room_before = longint'(mon_room);
+    expect_room(expected_room(), "headroom term before a leak");
+    expect_room((ideal_reservable(0) - NumCells / 2) / 8, "headroom term before a leak");
+    leak_cycle(64, 40);
+    settle("headroom term after a leak");
+    expect_room(expected_room(), "headroom term after a leak");
+    if (longint'(mon_room) >= room_before) fail("leak did not lower the headroom term");
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    settle("headroom term after the reinit");
+    expect_room(room_before, "headroom term after the reinit");
+    charges_on = 1;
+  endtask
+
   initial begin
     errors = 0;
     safety_checks = 0;
@@ -1105,6 +1473,10 @@ module tb_evb_admit;
     held_free_count = 0;
     return_count = 0;
     room_checks = 0;
+    headroom_checks = 0;
+    headroom_limited = 0;
+    leak_count = 0;
+    space_state = SpaceUnknown;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     drive_idle();
@@ -1144,6 +1516,7 @@ module tb_evb_admit;
     end
 
     monitor_cases();
+    headroom_cases();
     charges_on = 1;
 
     // One lossless class with no reservation keeps one maximum event
@@ -1241,9 +1614,14 @@ module tb_evb_admit;
 
     $display("tb_evb_admit: %0d charges, %0d returns, %0d keep credits, %0d held frees",
              charge_count, return_count, credit_count, held_free_count);
+    $display(
+        "tb_evb_admit: %0d leaks, %0d headroom bound checks, %0d settled rooms headroom limited",
+        leak_count, headroom_checks, headroom_limited);
     if (charge_count < 500 || return_count < 200 || credit_count < 500 || held_free_count < 500) begin
       fail("weak run of the monitoring moves");
     end
+    if (leak_count < 10 || headroom_limited < 10)
+      fail("weak run of the leaks and the headroom term");
     if (holds < 1000 || pool_admits == 0 || refused_cycles == 0 || threshold_refusals == 0) begin
       fail($sformatf(
            "weak run: %0d holds, %0d pool admits, %0d refused cycles",
