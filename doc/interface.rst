@@ -1483,7 +1483,7 @@ Build sizes
    * - Monitor queue places
      - 16
      - 2
-     - 1
+     - 2
 
 Port masks keep 16 bits in every register and record. Bits of ports the build
 does not have read as zero, and so do the statistics of those ports, without
