@@ -203,6 +203,7 @@ module evb_top_check
   logic sent_once_ok;
   logic recorded_once_ok;
   logic out_at_done_ok;
+  logic [NumDests-1:0] copy_q;
 
   always_comb begin
     committing = '0;
@@ -245,14 +246,22 @@ module evb_top_check
       end
     end
 
-    // Send each owed fragment once
+    // Send each owed fragment once in its primary. A monitoring copy reads
+    // fragments that are owed or already out, and changes nothing.
     for (int unsigned d = 0; d < NumDests; d++) begin
       if (desc_rd_valid_i[d] && desc_rd_ready_i[d] && tracked_q[desc_rd_handle_i[d]]) begin
-        if ((frag_q[desc_rd_handle_i[d]][desc_rd_port_i[d]] != FragOwed) ||
-            discard_q[desc_rd_handle_i[d]]) begin
-          sent_once_ok = 1'b0;
+        if (copy_q[d]) begin
+          if (!(frag_q[desc_rd_handle_i[d]][desc_rd_port_i[d]] inside {FragOwed, FragOut}) ||
+              discard_q[desc_rd_handle_i[d]]) begin
+            sent_once_ok = 1'b0;
+          end
+        end else begin
+          if ((frag_q[desc_rd_handle_i[d]][desc_rd_port_i[d]] != FragOwed) ||
+              discard_q[desc_rd_handle_i[d]]) begin
+            sent_once_ok = 1'b0;
+          end
+          frag_d[desc_rd_handle_i[d]][desc_rd_port_i[d]] = FragOut;
         end
-        frag_d[desc_rd_handle_i[d]][desc_rd_port_i[d]] = FragOut;
       end
     end
 
@@ -278,7 +287,7 @@ module evb_top_check
     // An output reports an event done only after reading every fragment
     out_at_done_ok = 1'b1;
     for (int unsigned d = 0; d < NumDests; d++) begin
-      if (done_valid_i[d] && tracked_q[done_i[d].handle]) begin
+      if (done_valid_i[d] && !done_i[d].copy && tracked_q[done_i[d].handle]) begin
         for (int unsigned p = 0; p < NumPorts; p++) begin
           if (frag_q[done_i[d].handle][p] inside {FragStored, FragRaced, FragOwed}) begin
             out_at_done_ok = 1'b0;
@@ -294,6 +303,20 @@ module evb_top_check
           reuse_ok = 1'b0;
         end
         frag_d[open_i.handle][p] = FragIdle;
+      end
+    end
+  end
+
+  // Note whether each output walks a copy. An output takes its next event
+  // only after every descriptor of the last one has returned.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDests; d++) begin
+        if (event_valid_i[d] && event_ready_i[d]) begin
+          copy_q[d] <= event_i[d].copy;
+        end
       end
     end
   end
@@ -343,7 +366,7 @@ module evb_top_check
 
   always_comb begin
     for (int unsigned d = 0; d < NumDests; d++) begin
-      order_ok[d] = !taking[d] || !cfg_i.cls[event_i[d].cls].id_ordered ||
+      order_ok[d] = !taking[d] || event_i[d].copy || !cfg_i.cls[event_i[d].cls].id_ordered ||
           !last_valid_q[d][event_i[d].cls] ||
           id_newer(event_i[d].event_id, last_id_q[d][event_i[d].cls]);
     end
@@ -365,7 +388,7 @@ module evb_top_check
             last_valid_q[d][c] <= 1'b0;
           end
         end
-        if (taking[d] && cfg_i.cls[event_i[d].cls].id_ordered) begin
+        if (taking[d] && !event_i[d].copy && cfg_i.cls[event_i[d].cls].id_ordered) begin
           last_valid_q[d][event_i[d].cls] <= 1'b1;
           last_id_q[d][event_i[d].cls]    <= event_i[d].event_id;
         end
@@ -480,7 +503,7 @@ module evb_top_check
     watch_take = 1'b0;
     watch_take_dest = '0;
     for (int unsigned d = 0; d < NumDests; d++) begin
-      if (taking[d] && (event_i[d].handle == watch_handle_q)) begin
+      if (taking[d] && !event_i[d].copy && (event_i[d].handle == watch_handle_q)) begin
         watch_take = 1'b1;
         watch_take_dest = dest_t'(d);
       end
@@ -497,7 +520,7 @@ module evb_top_check
       end
     end
     for (int unsigned d = 0; d < NumDests; d++) begin
-      if (done_valid_i[d] && (waiting_d != '0)) begin
+      if (done_valid_i[d] && !done_i[d].copy && (waiting_d != '0)) begin
         waiting_d = waiting_d - 1'b1;
       end
     end
