@@ -55,7 +55,7 @@ Units
      - ``evb_desc_store``, ``evb_link_store``, ``evb_link_queue``,
        ``evb_walker``
      - Descriptors per port bank, SECDED link banks with write queues,
-       forwarding and aging, the discard walker.
+       forwarding and aging, the walker for discard and release walks.
    * - ``evb_event_table``
      - ``evb_id_lane`` (with ``evb_id_lookup``, ``evb_accept_queue``,
        ``evb_open_space``, ``evb_id_decide``), ``evb_way_state``,
@@ -67,8 +67,9 @@ Units
      -
      - Deadlines, the scan of two handles per cycle and the close commit.
    * - ``evb_admit``
-     -
-     - Class ledgers, dynamic threshold, admission flags, release counter.
+     - ``evb_admit_room``
+     - Class ledgers, dynamic threshold, admission flags, release counter,
+       monitoring charges, leaked cells and the charge room.
    * - ``evb_busy``
      -
      - BUSY causes, hysteresis, minimum time, busy-time counters.
@@ -348,11 +349,109 @@ Admission
 event size. Each accepted header returns its share less its grant, each
 fragment close returns its unused grant (summed over the 16 ports by an adder
 tree), each commit returns the shares of expected ports that sent nothing,
-and each freed cell returns one cell. The admission flag of each class is
+and each freed cell returns one cell. A primary that is read with the keep bit
+returns the whole cell count of each fragment it has read as a class credit,
+up to one per output and cycle. The frees of the release walk that follows
+(``cell_free_t.held``) return nothing, because a monitoring charge covers
+those cells. The admission flag of each class is
 computed in four registered stages and allows for the holds still in flight,
 so the ID lane can open one event per cycle on it. Each enabled lossless
 class has an effective reservation of at least one maximum event, and keeps
 one handle and one overflow entry that other classes cannot take.
+
+Monitoring charges
+~~~~~~~~~~~~~~~~~~
+
+The scheduler charges each copy at its choice with the class maximum event
+size. The charge counter (``MON_CHARGED``) adds the charges of both commit
+slots, subtracts the one return a cycle, and is cleared by the reinit at a
+drain. The counter joins the shared use of the classes in stage 2, so from
+stage 3 on the free shared cells are net of the charges for admission, the
+dynamic thresholds and the reservable cells that BUSY compares.
+``MON_CELLS`` caps the counter and is not part of the reservations, so while
+nothing is charged admission is exactly as with monitoring off.
+
+A release walk that meets a broken chain cannot free the cells behind the
+break. Its charge still returns whole, and the cells left behind arrive on
+``mon_leak_cells_i`` in the cycle of the return. They are added to a leaked
+count that joins the second pair sum of stage 2, so they are missing from the
+free shared cells for admission, the reservable cells and the charge room,
+but not from ``MON_CHARGED`` or the cap. The reinit of the leak sweep at the
+next drain clears the count. Because the return and the leak move in one
+cycle and the leak is never larger than the return, the free shared cells
+never fall when a charge returns.
+
+A charge reaches stage 4 three cycles after the counter moves. Its size is
+kept out of the admission compare: the pool path of every class is closed in
+the cycle of a charge and the three cycles after it, while opens that fit the
+class reserve go on. The end of such a window advances the release counter,
+so a port that was answered retry in it sends its header again.
+
+``mon_room_o`` is registered and bounds the sum of the charges the scheduler
+may raise in the next cycle. ``evb_admit_room`` holds it with the charge and
+leaked counts. The room is the smallest of three terms, taken from the state
+two cycles back and then reduced by the charges and twice the holds since,
+including those of the current cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Value
+   * - Cap
+     - ``MON_CELLS`` less the charge counter.
+   * - Pool
+     - Free shared cells at stage 4, less the holds and charges that stage 4
+       does not see yet, less two of the largest class maximum events.
+   * - Headroom
+     - For each enabled lossless class, its reservable cells less
+       ``XOFF_CELLS`` + ``HEADROOM_CELLS``, divided by alpha when alpha is
+       above 1, less the charges and twice the holds that the reservable
+       count does not see yet. The smallest over the classes. Absent when no
+       class is enabled and lossless.
+
+The two events kept out of the pool term are the open that holds in the next
+cycle and the open the event table may decide in it, both admitted on flags
+that did not know the charge. So the room is zero when a class reserves the
+whole buffer, and a charge may be refused while the pool still has up to two
+events of room. The room is also zero while the configuration is invalid or
+settling.
+
+A charge of ``X`` cells lowers the free shared cells by ``X`` and the
+threshold room of a class by alpha times ``X``, so the reservable count of a
+class falls by at most ``X`` times the larger of 1 and alpha. The headroom
+term divides the slack by that factor with a shift. It is exact for a class
+whose alpha is 1 or less while its reservable cells are set by the free
+shared cells, and it is cautious otherwise: with alpha 8 the room is an
+eighth of the slack even where the free shared cells limit the class. A hold
+can lower the reservable count of its own class by its size in the reserve
+and again through its threshold, so holds in flight count twice.
+
+The reservable count trails a charge by 6 cycles and a hold by 7, and the
+headroom term takes five more stages (slack, scale, two compares of the
+minimum, and the debits). A window of the last 9 registered debits, the
+debit of the cycle before and the recent debits of the final stage cover
+that delay. The room is held at zero for 16 cycles after the BUSY levels,
+the class kinds or alpha change, which covers the same path.
+
+The room also reads a copy of BUSY cause 0, stepped from the same
+reservable counts and registered levels as ``evb_busy``, so the two never
+differ. The room is zero in every cycle in which the cause is asserted,
+including the hysteresis band between ``XOFF_CELLS`` + ``HEADROOM_CELLS`` and
+``XON_CELLS`` where the slack alone would allow a charge.
+
+Registers
+---------
+
+``MON_CELLS`` is held at the 16 bits of the full build, like the other count
+fields, and reaches the block saturated to the build's width. The checks of
+``MON_DEST`` against the enabled destinations and of ``MON_CELLS`` against
+the buffer are registered as the shadow is written, beside the ``ID_WINDOW``
+range, so a load needs no extra cycle. ``MON_CHARGED`` is read live from the
+charge counter. The statistics unit takes the two choice slots of
+``mon_stat_t`` in one cycle, for one class or two, and ``EVENTS_SENT`` counts
+only outputs whose ``copy`` bit is clear.
 
 Input rate and the cell budget
 ------------------------------
@@ -485,6 +584,69 @@ order as long as the open record of an older event arrives no more than 11
 cycles after the close record of a newer one. Completion-ordered events do
 not wait.
 
+Monitor path
+~~~~~~~~~~~~
+
+Two submodules of ``evb_sched`` carry the monitoring copies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Submodule
+     - Job
+   * - ``evb_sched_monitor``
+     - Prescale counts, the choice at the close, the copy decision a cycle
+       later, the charges and statistics, and the monitor queue.
+   * - ``evb_sched_hold``
+     - Holder, keep and walk flags per handle, the keep bit at dispatch, the
+       release walks, their memory of received masks, and the charge returns.
+
+Each close that is not a discard counts against its class prescale as it
+arrives, slot 0 first. A chosen close never takes the bypass, and a close in
+slot 1 does not take it either when slot 0 is chosen, so it cannot overtake
+that event. The copy is decided one cycle later from registers: the places
+left in the monitor queue (16 handles, a place freed when its copy is taken
+for dispatch) and ``mon_room_i``. A copy pushes its handle, raises
+``mon_charge_valid_o`` with the class maximum event size in that cycle, and
+sets the holder flag of the handle. ``mon_stat_o`` follows a cycle later. The
+earliest dispatch of the primary is two cycles after the decision, so the
+holder flag is always set before the keep bit is read.
+
+At ``MON_DEST`` the monitor queue is a fifth contender of the deficit round
+robin, and the bytes of every done with ``copy`` set are charged to it. When
+it wins, it takes the record port in turn with the queue heads: its request
+is granted in the cycle after the pick, which keeps it off the select
+arbiter's grant path. A copy is thus offered up to one cycle later than a
+queue head would be.
+
+The keep bit of a primary is read one cycle after its take, from the holder
+flag. Copy dones are registered once before they clear the holder flag, so a
+copy that finishes in the cycle of the take still finds the flag set and the
+primary is kept. A copy done that finds its primary not yet taken returns the
+whole charge, and the primary then frees its cells as usual. For a kept
+primary, the release walk is owed once both dones have been seen, in either
+order or in one cycle. An owed walk is picked from its flags as the releases
+are, a group of 32 handles at a time in turn. Its received mask is read from
+a memory of one word per handle, written when the kept primary's record is
+read, and the job is held on ``release_walk_valid_o`` until the walker takes
+it. One job at a time is in that three-cycle path, which is far faster than
+copies finish. The
+handle is released when the walk is done, and the whole charge is returned
+with the walk's unreached cells on ``mon_leak_cells_o`` in the same cycle. A
+whole return and a walk return that meet in one cycle are added into one
+return on ``mon_return_cells_o``.
+
+``idle_o`` stays low while a choice waits for its decision, the monitor
+queue holds a copy, or any holder, keep or walk flag, copy done or return is
+pending.
+
+The deficit round robin registers the flag that lets a contender's unused
+deficit be cleared at a refill (empty queue and nothing owed), which takes the
+queue occupancy off the deficit path. A contender that is taken is still
+occupied in that cycle and owes from the next, so the late flag never clears
+a deficit that a send in flight will be charged to.
+
 ``evb_egress`` sends the event header in the cycle it takes the event. It
 takes up to 4 events ahead of their headers, keeps up to 4 descriptor reads
 in flight or waiting, and queues up to 8 fragments between the chain walk and
@@ -500,6 +662,19 @@ throughput run by 3 points. The walk
 issues a read only when it has room for the return (8 read credits), so a
 stalled destination stalls only its own output. The event CRC-32 is one
 balanced XOR tree per bit over the 256-bit beat, registered before and after.
+
+The ``copy`` and ``monitored`` bits of the event record go straight into the
+event header, and ``done_o.copy`` and ``stat_o.copy`` follow ``copy``. A copy
+is framed exactly as a primary. Its header carries ``rec.dest``, the
+destination of its primary, and not the output that sends it. Every cell read
+of an event with ``keep`` set carries ``cell_read_t.keep``. For a kept primary
+(``keep`` set, ``copy`` clear) the walk gives one class credit per fragment,
+``{cls, cells}`` with the descriptor's whole cell count, one cycle after the
+fragment's last cell is issued as a read or as unreachable, so a fragment cut
+by a broken link is credited for cells that were never read. A fragment with
+no cells is credited with zero cells when it loads. Such a fragment loads one
+cycle after a last read that also credits, which keeps the output to one
+credit per cycle. A copy never credits.
 
 While its ``tready`` is high, an output sends a beat in every cycle from the
 first payload beat of an event until it has no event left. An output that
@@ -535,10 +710,23 @@ cycle after the grant it drives each bank from its read or its write, and the
 RAM registers that request, so the data bank is read two cycles after the
 grant. The link word of the same cell is requested from ``evb_frag_store`` in
 the cycle after the grant as well, and its link bank is read in the same cycle
-as the data bank. The read cell is freed three cycles after the grant, and the
-data returns, corrected, six cycles after it. So a chain of an output issues
+as the data bank. The read cell is freed three cycles after the grant, unless
+the read carries ``keep``, and the data returns, corrected, six cycles after
+it. A kept read is checked and counted for ECC like any other read. So a chain of an output issues
 its next read eight cycles after the last, and four chains give the half cell
 per cycle that a 32-byte output needs.
+
+The walker takes jobs from two queues of two entries: the discard walks of
+the event table and the release walks of held events from the scheduler. When
+both queues hold a job it takes them in turn, so a job waits for at most two
+jobs of the other queue. A release walk (``walk_job_t.held`` set) walks the
+chains of its ports exactly as a discard walk does, and its frees carry
+``cell_free_t.held``. When a link read returns uncorrectable, the walker
+abandons that chain and adds the cells still left in it to the job's
+unreached count. The count of each read slot is registered before it is
+added, and ``walk_done_o`` reports the total with the handle and the job's
+``held`` bit. Link errors of release walks are counted in the walker's ECC
+statistics as for discard walks.
 
 Each link bank performs one access per cycle: a buffer read, a walker read,
 or else a write from the head of its queue. The walker leaves the banks that
