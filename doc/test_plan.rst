@@ -552,6 +552,147 @@ Requests that meet
    * - Error record arriving while the queue is full
      - ``tb/err_queue_full``, ``csr/csr_errq``
      - The record is lost and counted.
+   * - A copy finishing in the cycle in which its primary starts
+     - ``tb/mon_meet``
+     - See `Monitoring copies`_.
+   * - A copy and its primary finishing in the same cycle
+     - ``tb/mon_meet``
+     - See `Monitoring copies`_.
+   * - Two events chosen for a copy in the same cycle
+     - ``tb/mon_prescale``, ``tb/mon_skips``
+     - Closes that fall together are not placed on purpose. The tests count
+       the chosen events, which do not depend on the order of the two.
+   * - Reset while copies wait or cells are kept for them
+     - ``tb/mon_reset``
+     - See `Monitoring copies`_.
+
+Monitoring copies
+-----------------
+
+The monitoring tests watch every output beat as well as handing each event
+to the model. The watch signs every event with a CRC-32 over its beats and
+byte enables, leaving out the ``copy`` and ``monitored`` bits and the event
+CRC, so a copy must sign the same as its primary. It also checks the header
+bits of each event against ``MON_DEST`` and the prescales, and ID order per
+destination for the primaries of ID-ordered classes. At the end of each test
+the block is drained, ``FREE_CELLS`` reads the whole buffer and
+``MON_CHARGED`` reads zero. For each class, ``MON_COPIES`` must equal the
+copies seen at ``MON_DEST``, and the copies, both skip counters and the
+monitored primaries must add up to the chosen events, which are the sent
+events divided by the prescale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Covered by
+     - What is checked
+   * - Choice by prescale, copy contents, header bits
+     - ``tb/mon_prescale``
+     - 160 events with random lengths on all ports and four destinations,
+       with ``MON_DEST`` 2, prescale 1 on class 0, 3 on the ID-ordered class
+       1 and 0 on a lossy class 2. The ports are paced so that ``MON_DEST``
+       keeps up. Every event is sent once as a primary, complete. Every
+       class 0 event off ``MON_DEST`` has one copy that matches it, and
+       every class 0 event on ``MON_DEST`` is sent once with ``monitored``
+       set. No skip is counted, ``EVENTS_SENT`` counts primaries only, and
+       copies leave in the order of the last trailers of their events.
+   * - A stalled primary destination
+     - ``tb/mon_stalled_primary``
+     - Destination 3 is stalled while 80 events run. Every other event and
+       every copy, those of the held events included, leaves meanwhile.
+       ``MON_CHARGED``, read twice 1,000 cycles apart, then holds at most
+       the charge of the event that the stalled output has started, or the
+       charges of all held events (see below). After the release every held
+       primary leaves after its copy.
+   * - A stalled ``MON_DEST``
+     - ``tb/mon_dest_stalled``
+     - Trigger-driven, with destination hints that avoid ``MON_DEST``. The
+       input ``tready`` duty of 96 events with every event chosen may be at
+       most 0.02 below that of 96 events with no choice. ``MON_CHARGED`` is
+       sampled every 40 cycles and never exceeds ``MON_CELLS``. With the
+       queue full, ``MON_CHARGED`` equals the copies made times the class
+       maximum event size, the other choices are queue skips, and no
+       fragment is dropped.
+   * - Every kind of skip
+     - ``tb/mon_skips``
+     - Three runs, each with its own counts. With ``MON_DEST`` stalled, 24
+       events fill the 16 queue places and the rest are queue skips. With
+       ``MON_CELLS`` five times the class maximum event size, five copies
+       take the cap exactly, ``MON_CHARGED`` reads ``MON_CELLS``, and seven
+       charge skips follow. The charge returns once ``MON_DEST`` is
+       released, and four more events sent one at a time are copied. With class 0 reserving
+       the whole buffer, every choice off ``MON_DEST`` is a charge skip.
+   * - Copy and primary finishing in one cycle, and a copy finishing as its
+       primary starts
+     - ``tb/mon_meet``
+     - A filler event and the target event of one class wait at stalled
+       primary and monitoring outputs. The outputs are released at computed
+       cycles so that the target's copy ends in the cycle of its primary's
+       last beat, or of its first beat. The first trials steer onto the
+       meeting at the ports, and eight more sweep four cycles either side,
+       because the start inside the block cannot be seen. Each meeting must
+       be hit at least once. After every trial ``FREE_CELLS`` and
+       ``MON_CHARGED`` are back, and events on the other outputs reuse the
+       freed cells meanwhile. ``DOUBLE_FREES`` and ``LEAKED_CELLS`` read
+       zero.
+   * - Data errors in a copied event
+     - ``tb/mon_data_error``
+     - One port, ``MON_DEST`` 1. A double and a single error are placed in
+       the stored payload before either send. Both trailers of the first
+       event have ``data_error`` and the two sends match. A double error
+       placed after the primary has left shows in the copy alone.
+       ``ECC_UNCORRECTABLE`` reads 3 and ``ECC_CORRECTED`` 2.
+   * - Link errors in a copied event
+     - ``tb/mon_link_error``
+     - With ``MON_DEST`` stalled, two bits and then one bit of a chain link
+       are flipped after each primary has left. The copy with the double
+       error has ``data_error`` and differs from its primary, and the
+       primaries are clean. Because both primaries ended before their copies
+       started, the freeing reads each link once more, and each counter
+       reads 2. ``LEAKED_CELLS`` and the ``LEAK`` cause are set at the
+       drain, ``MON_CHARGED`` is zero, and six later events are copied.
+   * - Reset with copies held
+     - ``tb/mon_reset``
+     - ``MON_DEST`` is stalled and ``MON_CHARGED`` is non-zero when reset
+       is asserted. A read of ``MON_CHARGED``, a fragment on every port and
+       an accept in the first cycle after the release are all taken, and
+       the read gives zero. The monitoring registers and statistics read
+       their reset values. 60 events with copies then pass every check.
+   * - Loads of the monitoring registers
+     - ``tb/mon_cfg_load``
+     - Reset values and read-back. ``MON_DEST`` moves from 1 to 3. With
+       prescale 5 three events are sent one at a time and none is chosen,
+       then prescale 2 chooses the first, third and fifth of five. Writes
+       of ``MON_DEST``, ``MON_CELLS``, ``MON_QUANTUM`` and ``MON_PRESCALE``
+       with an event open are rejected with ``pslverr_o``, keep their
+       values and count 4 in ``CFG_REJECTS``. ``CFG_INVALID`` is set by a
+       prescale with ``MON_DEST`` disabled, also with ``DEST_ENABLE`` zero,
+       and by ``MON_CELLS`` one above the buffer, and a lossy event is then
+       refused. It is clear with every prescale zero and with ``MON_CELLS``
+       equal to the buffer.
+   * - Throughput with monitoring configured
+     - ``tb/throughput_monitor_idle``, ``tb/throughput_monitor``
+     - The ``tb/throughput`` run with ``MON_DEST`` and ``MON_CELLS`` set and
+       every prescale zero must meet the 98% input duty target over 200,000
+       cycles, and no copy or monitored event may appear. A second run with
+       prescale 8 leaves half of the buffer unreserved and sets
+       ``XOFF_CELLS`` and ``HEADROOM_CELLS`` to zero, so that charges can
+       fit, and prints its duty over 50,000 cycles for information. Under
+       full input most of its choices are still skipped for the charge.
+   * - Output rate with copies
+     - ``tb/egress_monitor``
+     - 24 events of 16 fragments of 4 KiB wait behind four stalled outputs
+       with prescale 4, then leave together. The payload bytes per cycle of
+       each output and their sum are printed for information.
+
+The specification describes the charge of a copy that finished before its
+primary started in two ways. Under "Sending" it returns when the copy
+finishes, and under "Choice" it returns once both are done and the cells are
+freed. ``tb/mon_stalled_primary`` accepts either. The tests with a stalled
+output also take a stalled output to have started its current event only,
+so a full queue holds its places plus one copy.
 
 Registers and BUSY
 ------------------
@@ -718,6 +859,35 @@ event of the run opened by a header.
        event after the fragment was dropped.
      - ``tb/late_accept``
 
+   * - ``mon_copy_sent``
+     - A header beat with the ``copy`` bit leaves.
+     - ``tb/mon_prescale``
+   * - ``mon_monitored_primary``
+     - A header beat with ``monitored`` set and ``copy`` clear leaves.
+     - ``tb/mon_prescale``
+   * - ``mon_copy_before_primary``
+     - The first beat of a primary leaves after the last beat of its copy.
+     - ``tb/mon_stalled_primary``
+   * - ``mon_copy_meets_primary_end``
+     - The last beats of a copy and of its primary leave in one cycle.
+     - ``tb/mon_meet``
+   * - ``mon_copy_meets_primary_start``
+     - The last beat of a copy leaves in the cycle of its primary's first
+       beat.
+     - ``tb/mon_meet``
+   * - ``mon_skip_queue``
+     - ``MON_SKIPS_QUEUE`` of a class reads non-zero.
+     - ``tb/mon_skips``, ``tb/mon_dest_stalled``
+   * - ``mon_skip_charge``
+     - ``MON_SKIPS_CHARGE`` of a class reads non-zero.
+     - ``tb/mon_skips``
+   * - ``mon_charged_at_cap``
+     - ``MON_CHARGED`` reads the last value written to ``MON_CELLS``.
+     - ``tb/mon_skips``
+   * - ``mon_copy_data_error``
+     - The trailer of a copy has ``data_error`` set.
+     - ``tb/mon_data_error``, ``tb/mon_link_error``
+
 ``tb/race`` prints how many of its events completed and how many timed out,
 but it does not require both.
 
@@ -775,6 +945,17 @@ build.
    * - ``tb/late_accept``
      - The holders reserve 128 cells each (4,096 at the full build), and
        each late event has its fragments on one port rather than four.
+   * - ``tb/mon_prescale``, ``tb/mon_meet``, ``tb/mon_reset`` and the
+       other monitoring tests
+     - The share is 4 cells per port at both builds, so a class's maximum
+       event size is 16 cells rather than 64. The monitor queue has 2
+       places rather than 16, and ``tb/mon_skips`` fills the cap with one
+       copy rather than five so that the queue still has a place.
+       ``tb/mon_stalled_primary`` runs 32 events rather than 80.
+   * - ``tb/throughput_monitor_idle``, ``tb/throughput_monitor``,
+       ``tb/egress_monitor``
+     - The figures are printed for information, as for ``tb/throughput``.
+       ``tb/egress_monitor`` sends fragments of 128 words.
 
 What is not run
 ---------------

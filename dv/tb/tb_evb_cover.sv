@@ -106,6 +106,30 @@ module tb_evb_cover
   logic agreed_event_sent;
   logic lone_event_sent;
 
+  // Monitoring copies seen at the outputs
+  localparam int unsigned MonSkipsQueue = 4;
+  localparam int unsigned MonSkipsCharge = 8;
+  event_id_t [NumDests-1:0] out_id_q;
+  logic [NumDests-1:0] out_copy_q;
+  event_id_t [NumDests-1:0] beat_id;
+  logic [NumDests-1:0] beat_copy;
+  logic [NumDests-1:0] copy_end;
+  logic [NumDests-1:0] primary_end;
+  logic [NumDests-1:0] primary_start;
+  logic [NumDests-1:0] monitored_start;
+  logic copy_sent;
+  logic copy_meets_primary_end;
+  logic copy_meets_primary_start;
+  logic copy_done_q;
+  event_id_t copy_done_id_q;
+  logic copy_before_primary;
+  logic copy_data_error;
+  logic [15:0] mon_cells_q;
+  logic mon_cells_write;
+  logic skip_queue_read;
+  logic skip_charge_read;
+  logic charged_at_cap;
+
   assign read_done = psel_i && penable_i && pready_i && !pwrite_i;
   assign port_held = frag_tvalid_i & ~frag_tready_i;
   assign all_ports_held = &port_held;
@@ -334,6 +358,81 @@ module tb_evb_cover
     end
   end
 
+  // Follow the event of each output beat, and its copy bit
+  always_comb begin
+    for (int d = 0; d < NumDests; d++) begin
+      beat_id[d] = header_beat[d] ? evt_tdata_i[d][63:32] : out_id_q[d];
+      beat_copy[d] = header_beat[d] ? evt_tdata_i[d][4] : out_copy_q[d];
+      copy_end[d] = evt_tvalid_i[d] && evt_tready_i[d] && evt_tlast_i[d] && beat_copy[d];
+      primary_end[d] = evt_tvalid_i[d] && evt_tready_i[d] && evt_tlast_i[d] && !beat_copy[d];
+      primary_start[d] = header_beat[d] && !evt_tdata_i[d][4];
+      monitored_start[d] = primary_start[d] && evt_tdata_i[d][5];
+    end
+  end
+
+  // Pair a copy's last beat with its primary's first or last beat
+  always_comb begin
+    copy_sent = 1'b0;
+    copy_meets_primary_end = 1'b0;
+    copy_meets_primary_start = 1'b0;
+    copy_before_primary = 1'b0;
+    copy_data_error = 1'b0;
+    for (int a = 0; a < NumDests; a++) begin
+      if (header_beat[a] && evt_tdata_i[a][4]) copy_sent = 1'b1;
+      if (copy_end[a] && evt_tdata_i[a][32]) copy_data_error = 1'b1;
+      if (primary_start[a] && copy_done_q && evt_tdata_i[a][63:32] == copy_done_id_q) begin
+        copy_before_primary = 1'b1;
+      end
+      for (int b = 0; b < NumDests; b++) begin
+        if (a != b && copy_end[a] && beat_id[a] == beat_id[b]) begin
+          if (primary_end[b]) copy_meets_primary_end = 1'b1;
+          if (primary_start[b]) copy_meets_primary_start = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Watch the monitoring registers on the register port
+  assign mon_cells_write = psel_i && penable_i && pready_i && pwrite_i && !pslverr_i &&
+      paddr_i == RegMonCells;
+  assign charged_at_cap = read_done && paddr_i == RegMonCharged && prdata_i != '0 &&
+      prdata_i[15:0] == mon_cells_q;
+
+  always_comb begin
+    skip_queue_read = 1'b0;
+    skip_charge_read = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (read_done && prdata_i != '0) begin
+        if (paddr_i == RegMonStatBase + ApbAddrW'(MonStatStride * c + MonSkipsQueue))
+          skip_queue_read = 1'b1;
+        if (paddr_i == RegMonStatBase + ApbAddrW'(MonStatStride * c + MonSkipsCharge))
+          skip_charge_read = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_id_q <= '0;
+      out_copy_q <= '0;
+      copy_done_q <= 1'b0;
+      copy_done_id_q <= '0;
+      mon_cells_q <= 16'(MonCellsReset);
+    end else begin
+      for (int d = 0; d < NumDests; d++) begin
+        if (header_beat[d]) begin
+          out_id_q[d] <= evt_tdata_i[d][63:32];
+          out_copy_q[d] <= evt_tdata_i[d][4];
+        end
+        if (copy_end[d]) begin
+          copy_done_q <= 1'b1;
+          copy_done_id_q <= beat_id[d];
+        end
+      end
+      if (mon_cells_write) mon_cells_q <= pwdata_i[15:0];
+    end
+  end
+
   // Cover points of the test plan
   `EVB_COVER(table_pressure, busy_cause_i[BusyTablePressure])
   `EVB_COVER(trigger_fifo_full, busy_cause_i[BusyTrigFifoFull])
@@ -357,6 +456,15 @@ module tb_evb_cover
   `EVB_COVER(run_start_agreement, agreed_event_sent)
   `EVB_COVER(one_port_start, lone_event_sent)
   `EVB_COVER(orphan_accept_later, orphan_timeout_read || orphan_event_sent)
+  `EVB_COVER(mon_copy_sent, copy_sent)
+  `EVB_COVER(mon_monitored_primary, |monitored_start)
+  `EVB_COVER(mon_copy_before_primary, copy_before_primary)
+  `EVB_COVER(mon_copy_meets_primary_end, copy_meets_primary_end)
+  `EVB_COVER(mon_copy_meets_primary_start, copy_meets_primary_start)
+  `EVB_COVER(mon_skip_queue, skip_queue_read)
+  `EVB_COVER(mon_skip_charge, skip_charge_read)
+  `EVB_COVER(mon_charged_at_cap, charged_at_cap)
+  `EVB_COVER(mon_copy_data_error, copy_data_error)
 
 endmodule
 

@@ -1,1 +1,13 @@
 // Monitoring copy test processes
+`TB_TEST(mon_prescale, test_mon_prescale())
+`TB_TEST(mon_stalled_primary, test_mon_stalled_primary())
+`TB_TEST(mon_dest_stalled, test_mon_dest_stalled())
+`TB_TEST(mon_skips, test_mon_skips())
+`TB_TEST(mon_meet, test_mon_meet())
+`TB_TEST(mon_data_error, test_mon_data_error())
+`TB_TEST(mon_link_error, test_mon_link_error())
+`TB_TEST(mon_reset, test_mon_reset())
+`TB_TEST(mon_cfg_load, test_mon_cfg_load())
+`TB_TEST(throughput_monitor_idle, mon_throughput(1'b0))
+`TB_TEST(throughput_monitor, mon_throughput(1'b1))
+`TB_TEST(egress_monitor, test_egress_monitor())
