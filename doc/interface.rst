@@ -809,8 +809,12 @@ that:
 
 #. the monitor queue, a FIFO of events waiting for their copy at
    ``MON_DEST``, has a free place. It has 16 places in the full build and
-   one place per 32 handles, at least one, in the other builds (see `Build
-   sizes`_). A place is free again once its copy starts to be sent.
+   one place per 32 handles, at least two, in the other builds (see `Build
+   sizes`_). A place is free again once the copy is passed to the output at
+   ``MON_DEST``. Each output holds up to six events, copies or primaries,
+   that it has taken and not finished, so while ``MON_DEST`` is stalled
+   between 16 and 22 copies are made in the full build before the queue
+   stays full.
 #. the copy's charge fits. The charge is the class's maximum event size (see
    `Admission`_). Added to ``MON_CHARGED`` it must not exceed ``MON_CELLS``,
    it must leave in the free shared cells (the cells of the shared pool that
