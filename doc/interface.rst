@@ -871,13 +871,16 @@ stalled. The rules for events in `Output order and destinations`_ and
 events counted in ``EVENTS_SENT``) apply to primaries, the events with the
 ``copy`` bit clear. A copy is checked against its primary instead.
 
-A copy and its primary can be read at the same time. If the copy is still
-waiting or being sent when the primary starts, the primary's output reads
-its cells without freeing them, and they are freed after both are done. If
-the copy has finished before the primary starts, the primary frees its cells
-as it reads them and the charge returns when the copy finishes. A copy that
+A copy and its primary can be read at the same time. The primary starts
+when it is passed to its output, which can be well before its header leaves
+(see `Choice`_ for the events an output holds). If the copy is still waiting
+or being sent when the primary starts, the primary's output reads its cells
+without freeing them, and they are freed after both are done. If the copy
+has finished before the primary starts, the primary frees its cells as it
+reads them and the charge returns when the copy finishes. A copy that
 finishes in the cycle in which its primary starts counts as finishing after
-it.
+it. So a copy whose last beat leaves before the primary's first beat may
+still find its primary reading with the cells kept.
 
 A copy keeps its event in flight, so the block is not drained while a copy
 waits or is sent. A stalled ``MON_DEST`` therefore fills the monitor queue,
