@@ -12,6 +12,10 @@ watermark and the offer delay. All are small on purpose: they use the
 smallest sizes at which requests meet on one handle, one set, one table entry,
 one out-of-order place and one jump candidate.
 
+A fourth model, the held event model, checks the holds of events copied for
+monitoring: the copy decision and its charge, the keep bit, the release walk,
+the charge returns and the handle release.
+
 Running the models
 ------------------
 
@@ -19,10 +23,13 @@ You run the models with ``make model``. The target calls ``dv/murphi/run.sh``,
 which generates each verifier with rumur, compiles it with ``cc -O2 -mcx16``
 under ``build/murphi/`` and runs it with a limit of five minutes. The message
 model is checked in two runs, one per class setup, because both setups
-together take longer than that. The script sets the model's ``CLASS_SETUP``
-constant in a copy under ``build/murphi/`` for each run. It prints each step
-and fails if rumur or the compiler is missing, a model does not compile, an
-invariant or assertion fails, or a run does not complete. The full verifier
+together take longer than that. The held event model is checked in two runs
+as well, with and without reset, because a reset reaches the start state from
+every state and would hide a deadlock. The script sets the model's
+``CLASS_SETUP`` or ``WITH_RESET`` constant in a copy under ``build/murphi/``
+for each run. It prints each step and fails if rumur or the compiler is
+missing, a model does not compile, an invariant or assertion fails, or a run
+does not complete. The full verifier
 output, with any error trace, is left in ``build/murphi/<model>.log``. The
 models are not part of CI.
 
@@ -431,6 +438,147 @@ The ID lane model is not extended for out-of-order opens. The decide stage
 against the watermark update and the place credits, cycle by cycle, is not
 model-checked.
 
+Held event model
+----------------
+
+``evb_hold.m`` models the holds of copied events as messages between the
+monitor path and the hold of the scheduler, the outputs, the buffer, the
+walker and admission. Two handles each carry one event whose cells form one
+chain of two cells, so a chain can break at its one link.
+
+When an event closes, it is chosen for monitoring or not. A chosen event is
+then copied, skipped, or only marked monitored because its own destination is
+``MON_DEST``. A copy takes a place in the monitor queue and a charge of the
+class maximum event size, and sets the holder flag. The primary is taken only
+after that decision, and the take reads the keep bit from the holder flag. A
+kept primary reads its cells without freeing them and credits the whole
+fragment to its class at its end. A primary without keep frees each cell as
+it reads it. A copy always reads with keep and frees nothing.
+
+A copy done is registered once before the hold judges it. The judge clears
+the holder flag, and if the primary has not been taken it returns the whole
+charge. A take that meets a copy done still in its register is therefore
+kept. The release walk of a kept primary is owed once both dones have been
+seen, in either order. The hold issues one walk at a time and holds it until
+the walker takes it, and the walker runs one job at a time. The frees of a
+release walk return nothing to the class. The walk done releases the handle
+and returns the whole charge with the cells the walk could not reach. A
+primary done without keep releases the handle. A released handle is free at
+once and can close its next event.
+
+The link word of a first cell can turn uncorrectable at any step while the
+cell is allocated, so the copy, the primary and the walk of one event may
+each meet the break or not. A reader that meets it stops after the cell whose
+link it read. The cells behind the break stay allocated until the leak sweep
+on the next entry to drained. A reset can happen in any state and clears the
+whole model.
+
+A message that its receiver does not expect fails an assertion (a copy taken
+for an event that holds none, a copy done with no holder, a walk issued for
+an event that is not kept or is still read, a walk done of an event that was
+not kept, a charge returned with none outstanding, a free of a cell that is
+not allocated, and a release of a free handle).
+
+It checks:
+
+* reads: no cell is read after its free, and no cell is freed while the copy,
+  the primary or the release walk of its event can still read it;
+* cells: when a handle is released, every cell of its event has been freed
+  once and returned to its class once, or was left behind a broken link. A
+  cell left behind is counted either by its class or in the leak count that
+  comes with the charge return, never by both. An allocated cell that its
+  class no longer counts is covered by a charge;
+* charges: ``MON_CHARGED`` equals the charges held, the charge of each copy
+  returns exactly once, the leak count equals the cells that release walks
+  left, and no charge is held when the block is drained;
+* handles: a handle is released exactly once, and only after its primary is
+  done, its copy has finished, its walk is done and its hold flags are clear;
+* progress: in the run without reset, no state is left without an enabled
+  rule, and from every state a state can be reached in which no hold, walk or
+  charge is left (a ``liveness`` property).
+
+A take that meets a copy done in its register, a kept primary done before its
+copy, two copies waiting, both charges held, a walk waiting behind another, a
+leak reported by a walk, cells left by a primary without keep and two broken
+chains before a drain are all reached. This was confirmed with cover
+statements in a copy of the model. The checks were also shown to fail with a
+keep bit that is never set, a walk owed at a kept primary done while its copy
+still reads, a walk that reports no leak, a walk done that keeps the charge,
+a judge that ignores the keep bit, and a walk never issued for a broken chain.
+
+.. list-table:: Held event model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Handles
+     - 2
+   * - Cells
+     - 2 per event, in one chain with one link
+   * - Monitor queue places
+     - 2
+   * - Charge
+     - 2 cells, with ``MON_CELLS`` at 4 cells
+   * - Outputs
+     - 2 and ``MON_DEST``
+   * - Walker
+     - 1, with release walks only
+   * - Broken chains
+     - at most 2 between drains
+
+The held event model leaves out the following:
+
+* the timing of the choice. The model takes the primary only after its copy
+  decision, as *Brandenburg-EVB design*, section Monitor path, arranges (a
+  chosen close never takes the bypass, and the earliest dispatch comes two
+  cycles after the decision). That timing is not checked here;
+* the outputs as queues. Each send moves on its own, which covers every order
+  of the sends at the two outputs and ``MON_DEST``, including two events at
+  one output, but not the events taken ahead or deficit round robin;
+* the prescale counts and the room. Whether an event is chosen and whether a
+  copy is skipped for its charge are free choices, and the cap never refuses
+  at this size;
+* events of more than one fragment, the memory of received masks, and the
+  class ledgers beyond the credit of each cell;
+* discard walks, which share the walker, and late fragments;
+* a break at any link but the first, and the drain itself, which is taken as
+  reached whenever both handles are free.
+
+Decisions
+~~~~~~~~~
+
+The held event model found no counterexample. These points were decided to
+write it and must also go into the specification.
+
+* A primary starts, for the keep bit, when the scheduler dispatches it. A
+  copy that finishes in that cycle is judged after the keep bit is read.
+* A reader that meets an uncorrectable link word has read the cell that
+  holds it. A primary without keep and a release walk free that cell, and
+  only the cells behind it are unreached.
+* A link word can turn uncorrectable between the reads of the copy, the
+  primary and the walk, so they can stop at different points of one chain.
+* A kept primary credits the whole fragment to its class, also the cells
+  behind a break, so the cells its walk leaves are counted in the leak count.
+  The cells that a primary without keep leaves stay counted by their class
+  until the drain and are not in the leak count.
+* A kept primary done that meets a copy done in its register owes the walk,
+  and the judge of that copy done owes none, so every hold has one walk.
+* Owed release walks are issued one at a time in any order.
+
+Open point
+~~~~~~~~~~
+
+* **Start of a primary.** *Brandenburg-EVB interface specification*, section
+  Monitoring copies, decides between freeing and keeping by whether the copy
+  finished before the primary started, but does not say which port event
+  starts a primary. The design reads the keep bit at the dispatch, and an
+  output takes up to 4 events ahead of their headers, so the first beat of a
+  primary can come well after that. A test that sees the copy's last beat
+  before the primary's first beat must still accept a kept primary, with the
+  later charge return and the second count of a link word that this brings.
+  The specification should name the dispatch, or say that the outcome is
+  free while the primary waits at its output.
+
 Results
 -------
 
@@ -466,6 +614,16 @@ message model are the closest to the five-minute limit.
      - 5,335,519
      - 28,126,231
      - 163 s
+     - no error
+   * - evb_hold, with reset
+     - 16,603
+     - 72,893
+     - 1 s
+     - no error
+   * - evb_hold, without reset
+     - 16,603
+     - 56,290
+     - 1 s
      - no error
 
 Counterexamples and decisions

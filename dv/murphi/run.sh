@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 source_dir="$root/dv/murphi"
 build_dir="${MODEL_BUILD_DIR:-$root/build/murphi}"
 limit_seconds=300
-models="${MODEL_NAMES:-evb_protocol:CLASS_SETUP=0 evb_protocol:CLASS_SETUP=1 evb_id_lane evb_out_of_order}"
+models="${MODEL_NAMES:-evb_protocol:CLASS_SETUP=0 evb_protocol:CLASS_SETUP=1 evb_id_lane evb_out_of_order evb_hold:WITH_RESET=1 evb_hold:WITH_RESET=0}"
 
 # Verifier threads, 0 for every core
 threads=${MODEL_THREADS:-0}
