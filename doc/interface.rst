@@ -684,7 +684,8 @@ size, a handle is free, and the event table has room for its ID.
 A class reserves from its own pool of ``RESERVED_CELLS`` and then from the
 shared pool (the cells not reserved by any class). Its use of the shared pool
 must stay below alpha times the free shared cells, where alpha is 2 to the
-power ``ALPHA_LOG2`` (a signed field, -4 to 3). An enabled lossless class
+power ``ALPHA_LOG2`` (a signed field, -4 to 3). A class is enabled when at
+least one of its expected ports is enabled. An enabled lossless class
 always keeps the cells of one maximum event, one handle and one table entry
 that no other class can take, even with ``RESERVED_CELLS`` zero. Its
 effective reservation is the larger of ``RESERVED_CELLS`` and its maximum
@@ -821,13 +822,17 @@ that:
    no class uses) room for two events of the largest class maximum event
    size, for the opens that admission may be deciding, and after it every
    enabled lossless class must still be able to reserve at least
-   ``XOFF_CELLS`` + ``HEADROOM_CELLS`` cells (see `BUSY`_). So a copy never raises BUSY cause 0 and never takes the cells
-   that the headroom keeps for accepts in flight, and while cause 0 is
-   asserted every copy is skipped.
+   ``XOFF_CELLS`` + ``HEADROOM_CELLS`` cells (see `BUSY`_). So a copy never
+   raises BUSY cause 0 and never takes the cells that the headroom keeps
+   for accepts in flight.
+#. BUSY cause 0 is not asserted. This matters where ``XON_CELLS`` lies above
+   ``XOFF_CELLS`` + ``HEADROOM_CELLS``, because in the band between the two
+   levels the cause stays asserted while the previous rule would allow a
+   charge.
 
 Otherwise the copy is skipped and counted in ``MON_SKIPS_QUEUE`` when the
 queue is full, or in ``MON_SKIPS_CHARGE`` when the queue has a place and the
-charge does not fit. A copy that is made is counted in ``MON_COPIES``. Two
+charge does not fit or BUSY cause 0 is asserted. A copy that is made is counted in ``MON_COPIES``. Two
 events chosen in the same cycle are judged one after the other in a free
 order, so either can take the last place or the last cells, and a place that
 frees in the cycle of a choice may or may not be seen by it. A class that
@@ -837,8 +842,10 @@ skipped for its charge.
 The choice is settled before the event's primary can start, so a primary
 never frees cells that its copy still has to read.
 
-A charge returns once both the primary and the copy are done and the cells
-of the event are freed. The cells are freed in the background, and how long
+A charge returns when the copy finishes, if the primary was started after
+it. Otherwise the primary's output keeps the cells (see `Sending`_), and the
+charge returns once both are done and the cells of the event are freed. The
+cells are freed in the background, and how long
 that takes depends on the other freeing work of the block, so whether a
 charge fits depends on timing. A test can rely on a skip for the charge only
 where no charge can return in the meantime (for example while ``MON_DEST`` is
