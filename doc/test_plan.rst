@@ -553,7 +553,7 @@ Requests that meet
      - ``tb/err_queue_full``, ``csr/csr_errq``
      - The record is lost and counted.
    * - A copy finishing in the cycle in which its primary starts
-     - ``tb/mon_meet``
+     - ``tb/mon_meet``, ``tb/mon_meet_dispatch``
      - See `Monitoring copies`_.
    * - A copy and its primary finishing in the same cycle
      - ``tb/mon_meet``
@@ -563,7 +563,7 @@ Requests that meet
      - Closes that fall together are not placed on purpose. The tests count
        the chosen events, which do not depend on the order of the two.
    * - Reset while copies wait or cells are kept for them
-     - ``tb/mon_reset``
+     - ``tb/mon_reset``, ``tb/mon_reset_walk``
      - See `Monitoring copies`_.
 
 Monitoring copies
@@ -600,25 +600,29 @@ events divided by the prescale.
        copies leave in the order of the last trailers of their events.
    * - A stalled primary destination
      - ``tb/mon_stalled_primary``
-     - Destination 3 is stalled while 80 events run. Every other event and
-       every copy, those of the held events included, leaves meanwhile.
-       ``MON_CHARGED``, read twice 1,000 cycles apart, then holds at most
-       the charge of the event that the stalled output has started, or the
-       charges of all held events (see below). After the release every held
-       primary leaves after its copy.
+     - Destination 3 is stalled while 160 events run, with ``MON_CELLS`` of
+       32 events, so 40 held events exceed the cap. Every other event and
+       every copy, those of the held events included, leaves meanwhile, and
+       no copy is skipped. ``MON_CHARGED``, read twice 1,000 cycles apart,
+       then holds at most the charges of the six primaries the stalled
+       output can have taken, because every other held event's copy
+       finished before its primary started. After the release every held
+       primary leaves after its copy, and every cell and charge returns.
    * - A stalled ``MON_DEST``
      - ``tb/mon_dest_stalled``
      - Trigger-driven, with destination hints that avoid ``MON_DEST``. The
        input ``tready`` duty of 96 events with every event chosen may be at
        most 0.02 below that of 96 events with no choice. ``MON_CHARGED`` is
-       sampled every 40 cycles and never exceeds ``MON_CELLS``. With the
-       queue full, ``MON_CHARGED`` equals the copies made times the class
-       maximum event size, the other choices are queue skips, and no
-       fragment is dropped.
+       sampled every 40 cycles and never exceeds ``MON_CELLS``, which covers
+       22 copies and more. With the queue full, ``MON_COPIES`` reads 16 to
+       22, ``MON_CHARGED`` equals the copies made times the class maximum
+       event size, the other choices are queue skips, and no fragment is
+       dropped.
    * - Every kind of skip
      - ``tb/mon_skips``
      - Three runs, each with its own counts. With ``MON_DEST`` stalled, 24
-       events fill the 16 queue places and the rest are queue skips. With
+       events fill the 16 queue places and the output behind them, so 16 to
+       22 copies are made and the rest are queue skips. With
        ``MON_CELLS`` five times the class maximum event size, five copies
        take the cap exactly, ``MON_CHARGED`` reads ``MON_CELLS``, and seven
        charge skips follow. The charge returns once ``MON_DEST`` is
@@ -626,7 +630,7 @@ events divided by the prescale.
        the whole buffer, every choice off ``MON_DEST`` is a charge skip.
    * - Copy and primary finishing in one cycle, and a copy finishing as its
        primary starts
-     - ``tb/mon_meet``
+     - ``tb/mon_meet``, ``tb/mon_meet_dispatch``
      - A filler event and the target event of one class wait at stalled
        primary and monitoring outputs. The outputs are released at computed
        cycles so that the target's copy ends in the cycle of its primary's
@@ -636,7 +640,11 @@ events divided by the prescale.
        be hit at least once. After every trial ``FREE_CELLS`` and
        ``MON_CHARGED`` are back, and events on the other outputs reuse the
        freed cells meanwhile. ``DOUBLE_FREES`` and ``LEAKED_CELLS`` read
-       zero.
+       zero. In ``tb/mon_meet_dispatch`` six one-beat fillers of another
+       class hold the places of the stalled primary output, so the target
+       is taken by the output when one of them ends. The copy's end is
+       steered onto every cycle from two before the first filler's end to
+       four after the last, and each cycle must be reached.
    * - Data errors in a copied event
      - ``tb/mon_data_error``
      - One port, ``MON_DEST`` 1. A double and a single error are placed in
@@ -650,9 +658,11 @@ events divided by the prescale.
        are flipped after each primary has left. The copy with the double
        error has ``data_error`` and differs from its primary, and the
        primaries are clean. Because both primaries ended before their copies
-       started, the freeing reads each link once more, and each counter
-       reads 2. ``LEAKED_CELLS`` and the ``LEAK`` cause are set at the
-       drain, ``MON_CHARGED`` is zero, and six later events are copied.
+       started, the freeing reads each link once more. Each counter must
+       read 2 or 3, the two counts the specification allows for a link word
+       of a copied event, and the model's range decides. ``LEAKED_CELLS``
+       and the ``LEAK`` cause are set at the drain, ``MON_CHARGED`` is
+       zero, and six later events are copied.
    * - Reset with copies held
      - ``tb/mon_reset``
      - ``MON_DEST`` is stalled and ``MON_CHARGED`` is non-zero when reset
@@ -660,6 +670,9 @@ events divided by the prescale.
        an accept in the first cycle after the release are all taken, and
        the read gives zero. The monitoring registers and statistics read
        their reset values. 60 events with copies then pass every check.
+       ``tb/mon_reset_walk`` releases ``MON_DEST`` first and asserts reset 1
+       to 6 cycles after a copy whose primary has left ends, while the
+       cells of that event are being freed.
    * - Loads of the monitoring registers
      - ``tb/mon_cfg_load``
      - Reset values and read-back. ``MON_DEST`` moves from 1 to 3. With
@@ -683,16 +696,58 @@ events divided by the prescale.
        full input most of its choices are still skipped for the charge.
    * - Output rate with copies
      - ``tb/egress_monitor``
-     - 24 events of 16 fragments of 4 KiB wait behind four stalled outputs
-       with prescale 4, then leave together. The payload bytes per cycle of
+     - 20 events of 16 fragments of 4 KiB wait behind four stalled outputs
+       with prescale 4, then leave together. Class 0 reserves the 20 events
+       and ``XOFF_CELLS`` and ``HEADROOM_CELLS`` are zero, so every charge
+       fits and no charge skip is allowed. The payload bytes per cycle of
        each output and their sum are printed for information.
+   * - Copies near BUSY
+     - ``tb/mon_headroom``
+     - Trigger-driven lossless class 0 with prescale 1 and the headroom of
+       ``tb/lossless_headroom``, reserving none and then half of the
+       buffer. Every destination but ``MON_DEST`` is stalled for 20,000
+       cycles, so held events bring BUSY cause 0 up while copies leave. The
+       second run sets ``XON_CELLS`` above ``XOFF_CELLS`` +
+       ``HEADROOM_CELLS``. ``MON_COPIES`` is read twice 8 cycles apart in a
+       loop, and it must not move across a pair of reads where cause 0 was
+       asserted from 16 cycles before the first read to the second. At least
+       one such pair and one copy are required. No lossless fragment or
+       event is dropped.
 
-The specification describes the charge of a copy that finished before its
-primary started in two ways. Under "Sending" it returns when the copy
-finishes, and under "Choice" it returns once both are done and the cells are
-freed. ``tb/mon_stalled_primary`` accepts either. The tests with a stalled
-output also take a stalled output to have started its current event only,
-so a full queue holds its places plus one copy.
+An output takes up to six events ahead of their header beats, so the tests
+with a stalled output allow up to six events more than the queue places
+hold, and up to six kept charges behind a stalled primary output. The charge
+of a copy that finished before its primary started returns when the copy
+finishes, as "Sending" states.
+
+The failing cases of the review of monitoring copies are covered as
+follows. Each test fails if the fix is taken out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Test
+   * - Caps counted as reservations lower the input duty with no copy made
+     - ``tb/throughput_monitor_idle`` (the 98% target with ``MON_CELLS``
+       set and every prescale zero), ``tb/throughput_monitor`` (figure with
+       copies)
+   * - A stalled primary destination keeps every charge, so later copies
+       are skipped
+     - ``tb/mon_stalled_primary``
+   * - One flag for copies and for chosen events sent to ``MON_DEST``
+     - ``tb/mon_prescale`` (prescale 1 on and off ``MON_DEST``, each
+       primary once with the ``copy`` bit clear, ``monitored`` on copies and
+       on events sent to ``MON_DEST``)
+   * - A link error met after the primary, before the release of the cells
+     - ``tb/mon_link_error``
+   * - A charge that leaves a lossless class less than ``XOFF_CELLS`` +
+       ``HEADROOM_CELLS``
+     - ``tb/mon_headroom``
+   * - A copy ending as its primary is taken, and a reset while cells are
+       released
+     - ``tb/mon_meet_dispatch``, ``tb/mon_reset_walk``
 
 Registers and BUSY
 ------------------
@@ -887,6 +942,9 @@ event of the run opened by a header.
    * - ``mon_copy_data_error``
      - The trailer of a copy has ``data_error`` set.
      - ``tb/mon_data_error``, ``tb/mon_link_error``
+   * - ``mon_copy_ends_space_busy``
+     - A copy ends while BUSY cause 0 is asserted.
+     - ``tb/mon_headroom``
 
 ``tb/race`` prints how many of its events completed and how many timed out,
 but it does not require both.

@@ -465,6 +465,7 @@ module tb_evb_cover
   `EVB_COVER(mon_skip_charge, skip_charge_read)
   `EVB_COVER(mon_charged_at_cap, charged_at_cap)
   `EVB_COVER(mon_copy_data_error, copy_data_error)
+  `EVB_COVER(mon_copy_ends_space_busy, |copy_end && busy_cause_i[BusyBufferSpace])
 
 endmodule
 

@@ -11,3 +11,4 @@
 `TB_TEST(throughput_monitor_idle, mon_throughput(1'b0))
 `TB_TEST(throughput_monitor, mon_throughput(1'b1))
 `TB_TEST(egress_monitor, test_egress_monitor())
+`TB_TEST(mon_headroom, test_mon_headroom())

@@ -8,8 +8,8 @@ localparam logic [ApbAddrW-1:0] MonAddrCfgRejects = 12'h594;
 localparam int unsigned MonFragMax = 4;
 localparam longint MonForever = 64'h7FFF_FFFF_FFFF;
 
-// Events a stalled output has started: its current event only
-localparam int unsigned MonStartedAhead = 1;
+// Events an output takes ahead of their header beats, copies or primaries
+localparam int unsigned MonTakenAhead = 6;
 
 // A close can trail the last trailer by the lookup and commit time, so two
 // closes are taken as ordered only when their last trailers lie this far apart
@@ -514,16 +514,20 @@ endtask
 task automatic test_mon_stalled_primary();
   localparam int MonDest = 0;
   localparam int Stalled = 3;
+  // Cover the charges that can be held at once: those kept by the primaries
+  // the stalled output has taken, and the copies that MON_DEST queues and holds
+  localparam int CapEvents = 2 * MonTakenAhead + MonQueueDepth + 4;
   int events;
   int planned_stalled;
   int early;
   longint others;
   logic [31:0] value;
-  // Keep the events held at the stalled output well inside the cap and the shared pool
-  if (!$value$plusargs("events=%d", events)) events = FullBuild ? 80 : 32;
-  note($sformatf("dest %0d stalled while %0d events run, prescale 1, MON_DEST %0d", Stalled, events,
-                 MonDest));
-  mon_begin(MonDest, 32 * mon_max_event());
+  // Hold more events at the stalled output than the cap covers, so that a
+  // charge kept for every held event would show as charge skips
+  if (!$value$plusargs("events=%d", events)) events = 4 * (CapEvents + 8);
+  note($sformatf("dest %0d stalled while %0d events run, prescale 1, MON_DEST %0d, MON_CELLS of %0d events",
+                 Stalled, events, MonDest, CapEvents));
+  mon_begin(MonDest, CapEvents * mon_max_event());
   mon_class(0, 1, 0, PolicyModulo, AllPorts, 1);
   mon_idle_classes(1);
   stall_from[Stalled] = cycle;
@@ -551,19 +555,19 @@ task automatic test_mon_stalled_primary();
     tb_fail($sformatf("%0d copies of the %0d events held at dest %0d left MON_DEST",
                       mon_copies_field[Stalled], planned_stalled, Stalled));
 
-  // A copy that finished before its primary started returns its charge then,
-  // so only the event the stalled output has started can still hold one. The
-  // charge is also described as returning only once both are done, and then
-  // every held event keeps its charge. Both readings are accepted.
+  // A copy that finished before its primary started returns its charge then.
+  // Only the primaries the stalled output has taken can still keep one.
   reg_read(RegMonCharged, value);
   note($sformatf("MON_CHARGED = %0d with dest %0d stalled", value, Stalled));
   wait_cycles(1000);
   reg_read(RegMonCharged, value);
   note($sformatf("MON_CHARGED = %0d 1,000 cycles later", value));
-  if (int'(value) > MonStartedAhead * mon_max_event() &&
-      int'(value) != planned_stalled * mon_max_event())
-    tb_fail($sformatf("MON_CHARGED reads %0d, neither the started events (%0d cells) nor all %0d held events",
-                      value, MonStartedAhead * mon_max_event(), planned_stalled));
+  if (int'(value) > MonTakenAhead * mon_max_event())
+    tb_fail($sformatf("MON_CHARGED reads %0d with %0d events held, above the %0d cells of the %0d primaries a stalled output can take",
+                      value, planned_stalled, MonTakenAhead * mon_max_event(), MonTakenAhead));
+  if (int'(value) % mon_max_event() != 0)
+    tb_fail($sformatf("MON_CHARGED reads %0d, not a whole number of charges of %0d cells", value,
+                      mon_max_event()));
 
   // Release, then every primary leaves and every cell returns
   stall_until[Stalled] = cycle;
@@ -574,8 +578,9 @@ task automatic test_mon_stalled_primary();
     if (mon_primary.exists(id) && mon_copy[id].last < mon_primary[id].first) early++;
   end
   note($sformatf("%0d copies finished before their primary started", early));
-  if (early < planned_stalled - 1)
-    tb_fail($sformatf("only %0d copies left ahead of their stalled primaries", early));
+  if (early < planned_stalled)
+    tb_fail($sformatf("only %0d copies of %0d left ahead of their stalled primaries", early,
+                      planned_stalled));
   mon_check_class(0, mon_primaries_class[0], 0, 0);
   mon_check_copy_order();
   plan_gap_max = 0;
@@ -615,7 +620,7 @@ task automatic test_mon_dest_stalled();
   max_event = mon_max_event();
   note($sformatf("trigger-driven, hints to dests other than MON_DEST %0d, which is stalled", MonDest));
   cfg_write(RegMode, 32'h0);
-  mon_begin(MonDest, (MonQueueDepth + 4) * max_event);
+  mon_begin(MonDest, (MonQueueDepth + MonTakenAhead + 4) * max_event);
   mon_class(0, 1, 0, PolicyHint, AllPorts, 0);
   mon_idle_classes(1);
   stall_from[MonDest] = cycle;
@@ -637,11 +642,11 @@ task automatic test_mon_dest_stalled();
   if (duty < reference - 0.02)
     tb_fail($sformatf("input duty %0.4f with MON_DEST stalled, %0.4f without copies", duty, reference));
 
-  // The queue is full, and the stalled output may have started a copy
+  // The queue is full, and the stalled output may hold copies it has taken
   reg_read(mon_stat_addr(0, MonStatCopies), copies);
-  if (copies < MonQueueDepth || copies > MonQueueDepth + MonStartedAhead)
+  if (copies < MonQueueDepth || copies > MonQueueDepth + MonTakenAhead)
     tb_fail($sformatf("MON_COPIES reads %0d with MON_DEST stalled, expected %0d to %0d", copies,
-                      MonQueueDepth, MonQueueDepth + MonStartedAhead));
+                      MonQueueDepth, MonQueueDepth + MonTakenAhead));
   mon_expect(mon_stat_addr(0, MonStatSkipsQueue), longint'(events) - copies, "MON_SKIPS_QUEUE", 1'b1);
   mon_expect(mon_stat_addr(0, MonStatSkipsCharge), 0, "MON_SKIPS_CHARGE", 1'b1);
   mon_expect(RegMonCharged, longint'(copies) * max_event, "MON_CHARGED with the copies held");
@@ -699,9 +704,9 @@ task automatic test_mon_skips();
   mon_wait_primaries(QueueEvents);
   wait_cycles(200);
   reg_read(mon_stat_addr(0, MonStatCopies), copies);
-  if (copies < MonQueueDepth || copies > MonQueueDepth + MonStartedAhead)
+  if (copies < MonQueueDepth || copies > MonQueueDepth + MonTakenAhead)
     tb_fail($sformatf("MON_COPIES reads %0d with the queue full, expected %0d to %0d", copies,
-                      MonQueueDepth, MonQueueDepth + MonStartedAhead));
+                      MonQueueDepth, MonQueueDepth + MonTakenAhead));
   mon_expect(mon_stat_addr(0, MonStatSkipsQueue), QueueEvents - copies, "MON_SKIPS_QUEUE", 1'b1);
   mon_expect(mon_stat_addr(0, MonStatSkipsCharge), 0, "MON_SKIPS_CHARGE", 1'b1);
   mon_expect(RegMonCharged, longint'(copies) * max_event, "MON_CHARGED with the queue full");
@@ -851,6 +856,118 @@ task automatic mon_meet_trial(int goal, int offset, output int miss);
   mon_expect(RegMonCharged, 0, "MON_CHARGED after the trial");
 endtask
 
+// Fillers for the dispatch meeting: one empty fragment on port 0 of class 2
+localparam int MeetFillerClass = 2;
+localparam int MeetFillers = MonTakenAhead;
+bit [31:0] meet_filler_id;
+
+// One trial of the dispatch meeting. The primary output is stalled with
+// fillers ahead of the target, so the target is taken by the output only when
+// a place frees there, at the end of one of the fillers. The copy is released
+// so that it ends reach cycles after the primary output's release.
+task automatic mon_dispatch_trial(int reach, int lead, output int landed, output int filler_end[$]);
+  bit [31:0] target;
+  bit [31:0] fillers[$];
+  int lengths[$];
+  int bcid;
+  longint release_primary;
+  longint release_copy;
+  tb_frag frag;
+
+  stall_from[MeetMonDest] = cycle;
+  stall_until[MeetMonDest] = MonForever;
+  stall_from[MeetPrimary] = cycle;
+  stall_until[MeetPrimary] = MonForever;
+
+  // Fillers first, so that they hold the places of the stalled output
+  for (int f = 0; f < MeetFillers; f++) begin
+    while (int'(meet_filler_id % NumDests) != MeetPrimary) meet_filler_id++;
+    fillers.push_back(meet_filler_id);
+    frag = plan_fragment(0, meet_filler_id, MeetFillerClass, random_bcid(), 0);
+    meet_filler_id++;
+  end
+  wait_links_idle();
+  wait_cycles(100);
+
+  // The target, copied to the stalled MON_DEST
+  while (int'(meet_next_id % NumDests) != MeetPrimary) meet_next_id++;
+  target = meet_next_id;
+  meet_next_id++;
+  // Keep the target's length the same in every trial, so that its copy
+  // takes the same time after each release
+  bcid = random_bcid();
+  for (int p = 0; p < NumPorts; p++) begin
+    lengths.push_back(8);
+    frag = plan_fragment(p, target, 0, bcid, lengths[p]);
+  end
+  wait_links_idle();
+  wait_cycles(100);
+
+  // Release the primary output, and MON_DEST so that the copy ends on time
+  release_primary = cycle + 40 + 2 * mon_beats(lengths);
+  release_copy = release_primary + reach - lead;
+  if (release_copy < cycle + 4) release_copy = cycle + 4;
+  stall_until[MeetPrimary] = release_primary;
+  stall_until[MeetMonDest] = release_copy;
+  wait_active = 1'b1;
+  while (!mon_copy_times.exists(target) || !mon_primary_times.exists(target)) @(posedge clk);
+  wait_active = 1'b0;
+  landed = int'(mon_copy[target].last - release_primary);
+  filler_end.delete();
+  foreach (fillers[f]) begin
+    if (mon_primary.exists(fillers[f])) filler_end.push_back(int'(mon_primary[fillers[f]].last - release_primary));
+  end
+  note($sformatf("dispatch trial: copy of 0x%08h ends %0d cycles after the release (asked %0d), fillers end at %p",
+                 target, landed, reach, filler_end));
+  wait_drained();
+  mon_expect(RegFreeCells, NumCells, "FREE_CELLS after the trial");
+  mon_expect(RegMonCharged, 0, "MON_CHARGED after the trial");
+endtask
+
+// Sweep the end of a copy over every cycle at which its primary can be taken
+task automatic mon_meet_dispatch();
+  int lead;
+  int landed;
+  int filler_end[$];
+  int first;
+  int last;
+  int reach;
+  int trials;
+  bit covered[int];
+  int missing;
+  meet_filler_id = 32'h2000;
+  mon_class(MeetFillerClass, 1, 0, PolicyModulo, 32'h1, 0);
+
+  // Measure how long the copy takes after its release, and where the fillers end
+  lead = 0;
+  mon_dispatch_trial(0, lead, landed, filler_end);
+  if (filler_end.size() != MeetFillers) end_test("the fillers of the dispatch trial were not seen");
+  lead = landed;
+  first = filler_end[0] - 2;
+  last = filler_end[0];
+  foreach (filler_end[f]) last = filler_end[f] > last ? filler_end[f] : last;
+  last += 4;
+  note($sformatf("copy ends %0d cycles after its release, sweeping %0d to %0d", lead, first, last));
+
+  // Aim at every cycle of the span, and aim again at the ones missed
+  trials = 0;
+  reach = first;
+  while (reach <= last && trials < 2 * (last - first + 1)) begin
+    mon_dispatch_trial(reach, lead, landed, filler_end);
+    trials++;
+    covered[landed] = 1'b1;
+    lead += landed - reach;
+    while (reach <= last && covered.exists(reach)) reach++;
+  end
+  missing = 0;
+  for (int k = first; k <= last; k++) if (!covered.exists(k)) missing++;
+  $display("FIGURE mon_meet_dispatch_cycles_missed %0d target==0 %s", missing,
+           missing == 0 ? "PASS" : "FAIL");
+  if (missing != 0)
+    tb_fail($sformatf("%0d cycles of %0d to %0d were not reached by a copy's end in %0d trials", missing,
+                      first, last, trials));
+endtask
+
 // A copy ending with its primary, and a copy ending as its primary starts
 task automatic test_mon_meet();
   int miss;
@@ -866,6 +983,15 @@ task automatic test_mon_meet();
   mon_class(0, 1, 0, PolicyModulo, AllPorts, 1);
   mon_class(1, 1, 0, PolicyModulo, AllPorts, 0);
   mon_idle_classes(2);
+  if ($test$plusargs("dispatch")) begin
+    note("copy ends swept over the cycles at which its stalled primary is taken");
+    mon_meet_dispatch();
+    mon_finish();
+    mon_check_class(0, mon_primaries_class[0], 0, 0);
+    mon_expect(MonAddrDoubleFrees, 0, "DOUBLE_FREES", 1'b1);
+    mon_expect(AddrLeakedCells, 0, "LEAKED_CELLS", 1'b1);
+    return;
+  end
   for (int goal = 0; goal < 2; goal++) begin
     offset = 0;
     centre = 0;
@@ -1025,6 +1151,20 @@ task automatic mon_settle_model();
   reg_check(RegIrqStatus, "IRQ_STATUS");
 endtask
 
+// Read an ECC counter of one link error in a copied event
+task automatic mon_expect_link_count(input logic [ApbAddrW-1:0] addr, input string name);
+  logic [31:0] value;
+  int model_value;
+  int exact;
+  int known;
+  reg_read(addr, value);
+  if (value < 2 || value > 3) tb_fail($sformatf("%s reads %0d, expected 2 or 3", name, value));
+  else note($sformatf("%s = %0d", name, value));
+  known = evb_model_stat_expect(int'(addr), model_value, exact);
+  if (known != 0 && exact != 0 && model_value != int'(value))
+    tb_fail($sformatf("%s reads %0d, model expects %0d", name, value, model_value));
+endtask
+
 // Link errors met by the copy and the freeing, after the primary left
 task automatic test_mon_link_error();
   cell_place_t place;
@@ -1057,7 +1197,7 @@ task automatic test_mon_link_error();
   if (!found) end_test("stored cells not found");
   bits = '{5};
   flip_link(place, next, bits, done);
-  if (done) void'(evb_model_memory_fault(1, 0, 4, 8, 0));
+  if (done) void'(evb_model_memory_fault(4, 0, 4, 8, 0));
   reg_read(RegMonCharged, value);
   note($sformatf("MON_CHARGED = %0d with both copies waiting", value));
   if (value != 2 * 16) tb_fail($sformatf("MON_CHARGED reads %0d, expected %0d", value, 2 * 16));
@@ -1074,10 +1214,10 @@ task automatic test_mon_link_error();
     tb_fail("the copy of event 2 does not show the broken link");
   mon_settle_model();
 
-  // The primary had ended before the copy started, so the cells were freed
-  // after both and the freeing read each link once more
-  mon_expect(AddrEccUncorrectable, 2, "ECC_UNCORRECTABLE", 1'b1);
-  mon_expect(AddrEccCorrected, 2, "ECC_CORRECTED", 1'b1);
+  // Each link was met by the copy and, if the cells were kept for the copy,
+  // by the freeing after both. The model holds the exact count.
+  mon_expect_link_count(AddrEccUncorrectable, "ECC_UNCORRECTABLE");
+  mon_expect_link_count(AddrEccCorrected, "ECC_CORRECTED");
   reg_check(AddrLeakedCells, "LEAKED_CELLS");
   reg_read(AddrLeakedCells, value);
   if (value == 0) tb_fail("no leaked cell was counted");
@@ -1100,8 +1240,11 @@ task automatic test_mon_reset();
   localparam int MonDest = 3;
   int events;
   int index;
+  int seen;
+  bit walk;
   logic [31:0] value;
   if (!$value$plusargs("events=%d", events)) events = 60;
+  walk = $test$plusargs("walk");
   note($sformatf("MON_DEST %0d stalled so that copies are held, reset in mid-traffic", MonDest));
   mon_begin(MonDest, 32 * mon_max_event());
   mon_class(0, 1, 0, PolicyModulo, AllPorts, 1);
@@ -1118,11 +1261,31 @@ task automatic test_mon_reset();
   reg_read(RegMonCharged, value);
   note($sformatf("MON_CHARGED = %0d before the reset", value));
   if (value == 0) tb_fail("no copy held before the reset");
-  wait_cycles(rng.range(0, 30));
 
-  // Stop the register traffic, then reset
-  err_poll_enable = 1'b0;
-  apb_lock();
+  // Stop the register traffic, then reset, either at a random time or just
+  // after a copy whose primary has left, while its cells are being released
+  if (walk) begin
+    err_poll_enable = 1'b0;
+    apb_lock();
+    stall_until[MonDest] = cycle;
+    seen = mon_copy_order.size();
+    wait_active = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (mon_copy_order.size() > seen) begin
+        seen = mon_copy_order.size();
+        if (mon_primary_times.exists(mon_copy_order[seen-1])) break;
+      end
+    end
+    wait_active = 1'b0;
+    note($sformatf("copy of 0x%08h finished after its primary, release walk under way",
+                   mon_copy_order[seen-1]));
+    repeat (rng.range(1, 6)) @(posedge clk);
+  end else begin
+    wait_cycles(rng.range(0, 30));
+    err_poll_enable = 1'b0;
+    apb_lock();
+  end
   note($sformatf("asserting reset after %0d fragments and %0d events", frags_in, events_out));
   #2;
   rst_n = 1'b0;
@@ -1349,6 +1512,145 @@ task automatic test_mon_cfg_load();
   plan_gap_max = 0;
 endtask
 
+// Last cycle with BUSY cause 0 low, for the headroom test
+bit mon_space_watch = 1'b0;
+longint mon_space_low_cycle;
+longint mon_space_high_cycles;
+
+always @(posedge clk) begin
+  if (mon_space_watch) begin
+    if (!rst_n || !busy_cause[0]) mon_space_low_cycle = cycle;
+    else mon_space_high_cycles++;
+  end
+end
+
+// Copy count sampler: a copy made while BUSY cause 0 stayed asserted fails
+bit mon_copy_sample_enable = 1'b0;
+bit mon_copy_sample_busy = 1'b0;
+longint mon_copy_windows;
+
+// A copy can reach MON_COPIES a few cycles after its choice, so a sample
+// window counts as asserted only if cause 0 was high this long before it
+localparam int MonCountLag = 16;
+
+initial begin : mon_copy_sampler
+  logic [31:0] earlier;
+  logic [31:0] later;
+  longint start;
+  forever begin
+    @(posedge clk);
+    if (mon_copy_sample_enable && rst_n && edges_since_release > 3) begin
+      mon_copy_sample_busy = 1'b1;
+      start = cycle;
+      reg_read(mon_stat_addr(0, MonStatCopies), earlier);
+      repeat (8) @(posedge clk);
+      reg_read(mon_stat_addr(0, MonStatCopies), later);
+      if (mon_space_low_cycle < start - MonCountLag) begin
+        mon_copy_windows++;
+        if (later != earlier)
+          tb_fail($sformatf("MON_COPIES went from %0d to %0d while BUSY cause 0 was asserted from cycle %0d",
+                            earlier, later, mon_space_low_cycle + 1));
+      end
+      mon_copy_sample_busy = 1'b0;
+    end
+  end
+end
+
+// Lossless trigger-driven traffic with copies while the buffer runs near BUSY
+task automatic test_mon_headroom();
+  localparam int MonDest = 3;
+  int events;
+  int frag_max;
+  int max_event;
+  int max_length;
+  int headroom;
+  int reservations[2];
+  int bcid;
+  int index;
+  longint stall;
+  longint dropped;
+  longint event_base;
+  logic [31:0] value;
+  logic [31:0] copies;
+  logic [31:0] charge_skips;
+  if (!$value$plusargs("events=%d", events)) events = 120;
+  if (!$value$plusargs("latency=%d", accept_latency)) accept_latency = 64;
+  if (!$value$plusargs("stall=%d", stall)) stall = 20_000;
+
+  // Size the share and the headroom as the lossless headroom test does
+  frag_max = int'(NumCells) / (NumPorts * 32);
+  max_event = frag_max * NumPorts;
+  max_length = frag_max * int'(CellWords) / 2;
+  headroom = (accept_latency / 16 + 1 + int'(TrigFifoDepth)) * max_event;
+  reservations = '{0, int'(NumCells) / 2};
+  note($sformatf("trigger-driven, accept latency %0d, headroom %0d cells, MON_DEST %0d, prescale 1",
+                 accept_latency, headroom, MonDest));
+  cfg_write(RegMode, 32'h0);
+  cfg_write(RegHeadroomCells, headroom);
+  mon_begin(MonDest, int'(NumCells) / 4);
+  mon_idle_classes(1);
+  event_base = 1;
+  foreach (reservations[r]) begin
+    mon_class(0, 1, 0, PolicyModulo, AllPorts, 1, reservations[r], frag_max);
+
+    // Set the release level above the assert level in the second run, so that
+    // cause 0 also stays asserted while the class is between the two
+    if (r == 1) cfg_write(RegXonCells, 32'(int'(NumCells) / 8 + headroom + 2 * max_event));
+    mon_clear_counts();
+    note($sformatf("reservation %0d cells: dests other than MON_DEST stalled for %0d cycles",
+                   reservations[r], stall));
+
+    // Hold the primaries, and let the copies and the MON_DEST events leave
+    for (int d = 0; d < NumDests; d++) begin
+      if (d == MonDest) continue;
+      stall_from[d] = cycle;
+      stall_until[d] = cycle + stall;
+    end
+    mon_space_low_cycle = cycle;
+    mon_space_high_cycles = 0;
+    mon_copy_windows = 0;
+    mon_space_watch = 1'b1;
+    mon_copy_sample_enable = 1'b1;
+    for (int e = 0; e < events; e++) begin
+      bcid = random_bcid();
+      index = add_accept(32'(event_base + e), 0, bcid);
+      plan_event(32'(event_base + e), 0, AllPorts, max_length / 8, max_length, bcid, index);
+    end
+    wait_links_idle();
+    mon_copy_sample_enable = 1'b0;
+    while (mon_copy_sample_busy) @(posedge clk);
+    mon_space_watch = 1'b0;
+    wait_drained();
+
+    // Nothing lossless dropped, nothing refused
+    dropped = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      read_port_stat(p, PortStatDropped, value);
+      dropped += value;
+    end
+    read_class_stat(0, 'h14, value);
+    dropped += value;
+    read_class_stat(0, 'hC, value);
+    dropped += value;
+    $display("FIGURE mon_headroom_lossless_dropped_reserved_%0d %0d target==0 %s", reservations[r],
+             dropped, dropped == 0 ? "PASS" : "FAIL");
+    if (dropped != 0) tb_fail($sformatf("%0d lossless fragments or events dropped", dropped));
+
+    // The run must have reached BUSY with copies made around it
+    reg_read(mon_stat_addr(0, MonStatCopies), copies);
+    reg_read(mon_stat_addr(0, MonStatSkipsCharge), charge_skips);
+    note($sformatf("%0d cycles with cause 0, %0d sample windows inside it, %0d copies, %0d charge skips",
+                   mon_space_high_cycles, mon_copy_windows, copies, charge_skips));
+    if (mon_copy_windows == 0) tb_fail("BUSY cause 0 was never held through a sample of MON_COPIES");
+    if (copies == 0) tb_fail("no copy was made");
+    mon_expect(RegFreeCells, NumCells, "FREE_CELLS");
+    mon_expect(RegMonCharged, 0, "MON_CHARGED");
+    mon_check_pairs();
+    mon_check_class(0, mon_primaries_class[0], -1, -1);
+    event_base += events;
+  end
+endtask
+
 // Input duty at full rate with monitoring configured
 task automatic mon_throughput(bit copies);
   int warmup;
@@ -1418,15 +1720,20 @@ task automatic test_egress_monitor();
   int cells;
   real rate;
   real total;
-  if (!$value$plusargs("events=%d", events)) events = 24;
+  if (!$value$plusargs("events=%d", events)) events = 20;
   length = int'(NumCells) / (32 * int'(NumPorts)) * int'(CellWords);
   frag_max = (length + int'(CellWords) - 1) / int'(CellWords);
   cells = 8 * frag_max * int'(NumPorts);
   note($sformatf("%0d events of %0d fragments of %0d words held behind four outputs, prescale 4",
                  events, NumPorts, length));
+
+  // Reserve every held event in class 0, and clear the space levels, so that
+  // every charge fits in the shared pool whatever the timing of the closes
   mon_begin(0, cells);
+  cfg_write(RegXoffCells, 32'h0);
+  cfg_write(RegHeadroomCells, 32'h0);
   mon_idle_classes(1);
-  mon_class(0, 1, 0, PolicyModulo, AllPorts, 4, int'(NumCells) - cells, frag_max);
+  mon_class(0, 1, 0, PolicyModulo, AllPorts, 4, events * frag_max * int'(NumPorts), frag_max);
   plan_stall_outputs();
   for (int e = 0; e < events; e++) plan_event(32'(100 + e), 0, AllPorts, length, length, 60 + e);
   wait_links_idle();
