@@ -111,6 +111,17 @@ module evb_id_window
     return {low[HalfW] ? high_borrow : high_plain, low[HalfW-1:0]};
   endfunction
 
+  // Add by halves with a carry select
+  function automatic event_id_t total(event_id_t first, event_id_t second);
+    logic [HalfW:0] low;
+    logic [EventIdW-HalfW-1:0] high_plain;
+    logic [EventIdW-HalfW-1:0] high_carry;
+    low = {1'b0, first[HalfW-1:0]} + {1'b0, second[HalfW-1:0]};
+    high_plain = first[EventIdW-1:HalfW] + second[EventIdW-1:HalfW];
+    high_carry = first[EventIdW-1:HalfW] + second[EventIdW-1:HalfW] + 1'b1;
+    return {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+  endfunction
+
   // First ID newer than the second
   // The zero test compares the operands rather than the difference, so it runs beside the
   // carry chain and not after it.
@@ -165,8 +176,8 @@ module evb_id_window
       below_q <= '0;
       above_q <= '0;
     end else begin
-      below_q <= fetch_id_i - event_id_t'(window_i);
-      above_q <= fetch_id_i + event_id_t'(window_i);
+      below_q <= difference(fetch_id_i, event_id_t'(window_i));
+      above_q <= total(fetch_id_i, event_id_t'(window_i));
     end
   end
 
