@@ -1139,7 +1139,8 @@ Shadowed registers
    * - 0x13C
      - ``MON_QUANTUM``
      - 16,384
-     - Bits 15:0, bytes per round of the monitor queue at ``MON_DEST``.
+     - Bits 15:0, bytes per round of the monitor queue at ``MON_DEST``. 0
+       acts as 1.
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
 
@@ -1175,7 +1176,8 @@ Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
    * - +0x14
      - ``QUANTUM_BYTES``
      - 16,384
-     - Bits 15:0.
+     - Bits 15:0, bytes per round of the class at each destination. 0 acts
+       as 1.
    * - +0x18
      - ``MON_PRESCALE``
      - 0

@@ -1222,7 +1222,7 @@ module tb_evb_frag_store;
 
   // Break the link of one cell in a chain of a held job. The cells behind it in its chain cannot be
   // reached and stay with the job.
-  function automatic void break_link(Job job, int frag, int index);
+  task automatic break_link(Job job, int frag, int index);
     int start;
     int count;
     start = job.frag_start[frag];
@@ -1232,7 +1232,7 @@ module tb_evb_frag_store;
       job.expect_free.delete(job.cells[start+k]);
       job.unreached++;
     end
-  endfunction
+  endtask
 
   task automatic phase_release(int count);
     Job batch[$];
