@@ -418,6 +418,13 @@ whole buffer, and a charge may be refused while the pool still has up to two
 events of room. The room is also zero while the configuration is invalid or
 settling.
 
+The room for charges and the monitor's decision form a loop within one cycle,
+because the room of the next cycle takes out the charges decided on the room
+of this one. ``evb_admit_room`` therefore builds the charge sum of each of the
+four sets of valid bits from the charge cells, which arrive ahead of the
+decision, and the room that each sum leaves. The valid bits only select one
+room and one charge sum for the counters.
+
 A charge of ``X`` cells lowers the free shared cells by ``X`` and the
 threshold room of a class by alpha times ``X``, so the reservable count of a
 class falls by at most ``X`` times the larger of 1 and alpha. The headroom
@@ -613,6 +620,25 @@ sets the holder flag of the handle. ``mon_stat_o`` follows a cycle later. The
 earliest dispatch of the primary is two cycles after the decision, so the
 holder flag is always set before the keep bit is read.
 
+The choice reads registered flags only. Per class, the flags of a set
+prescale and of a prescale of at most 1, 2 and 3 are registered from the
+configuration, which changes only while the block is drained, so they are
+current by the first close that reads them. The prescale hits of each class
+(whether the next close, or the one after it, reaches the prescale) are
+registered too. In each cycle the count of every class is compared with its
+prescale one to four steps ahead, and the step that the closes of the cycle
+take selects the hits of the next cycle. A count that restarts after a choice,
+or at a run start, is zero or one, so its hits come from the small prescale
+flags.
+
+The charge of each choice (the class maximum event size) and the sum of the
+charges of both slots are looked up when the choice is registered. The
+decision then compares registers with ``mon_room_i`` and has no table read or
+sum of its own, because the charges it raises run on through the charge
+counter and the room in the same cycle. ``mon_charge_cells_o`` carries the
+charge of each slot in every cycle, and only ``mon_charge_valid_o`` depends
+on the decision.
+
 At ``MON_DEST`` the monitor queue is a fifth contender of the deficit round
 robin, and the bytes of every done with ``copy`` set are charged to it. When
 it wins, it takes the record port in turn with the queue heads: its request
@@ -627,12 +653,18 @@ primary is kept. A copy done that finds its primary not yet taken returns the
 whole charge, and the primary then frees its cells as usual. For a kept
 primary, the release walk is owed once both dones have been seen, in either
 order or in one cycle. An owed walk is picked from its flags as the releases
-are, a group of 32 handles at a time in turn. Its received mask is read from
-a memory of one word per handle, written when the kept primary's record is
-read, and the job is held on ``release_walk_valid_o`` until the walker takes
-it. One job at a time is in that three-cycle path, which is far faster than
-copies finish. The
-handle is released when the walk is done, and the whole charge is returned
+are, a group of 32 handles at a time in turn. The pick is registered and
+issued in the next cycle, which reads its class and its received mask from a
+memory of one word per handle, written when the kept primary's record is
+read. The job is held on ``release_walk_valid_o`` until the walker takes it.
+One job at a time is in that four-cycle path from the pick, which is far
+faster than copies finish.
+
+The charge of a copy done is looked up from the class that the done carries
+and registered with the copy done, so the whole return reads no per-handle
+class. The sum of a whole return and a walk return is built in every cycle,
+and the keep decision of the copy done only selects it. The handle is
+released when the walk is done, and the whole charge is returned
 with the walk's unreached cells on ``mon_leak_cells_o`` in the same cycle. A
 whole return and a walk return that meet in one cycle are added into one
 return on ``mon_return_cells_o``.
@@ -647,6 +679,21 @@ queue occupancy off the deficit path. A contender that is taken is still
 occupied in that cycle and owes from the next, so the late flag never clears
 a deficit that a send in flight will be charged to.
 
+Each contender's deficit is held less one, so a contender is eligible when the
+sign bit of its register is clear, and the pick needs no compare of the whole
+word. A cleared deficit is stored as minus one. The pick takes the lowest
+eligible contender at or after the last one granted, from a registered mask of
+those contenders, and otherwise the lowest eligible one. The charged balance
+and the charged balance plus the credit are both built in every cycle, and the
+refill only selects between them.
+
+The credit of each contender (its quantum shifted by the rounds without a
+send) is registered one cycle behind the shift, so the grant, which arrives
+late from the select arbiter, drives no credit register. A registered flag of
+the last cycle's widening doubles the register at a refill. No round starts in
+the cycle after a grant, while the register still holds the shift from before
+the grant, which delays such a round by one cycle.
+
 ``evb_egress`` sends the event header in the cycle it takes the event. It
 takes up to 4 events ahead of their headers, keeps up to 4 descriptor reads
 in flight or waiting, and queues up to 8 fragments between the chain walk and
@@ -655,7 +702,12 @@ of the one before. A cell read of a chain waits for the link of the chain's
 previous cell, and when that link returns for the chain next in turn, the
 read issues in the same cycle. The four chains then keep 8 beats ahead of
 the output against the buffer's return latency. Descriptors and returned cells
-always pass through their queues. Passing them straight on when nothing waits
+always pass through their queues. The flags that a fragment load takes from
+its cell count (whether the fragment has cells, which of its four chains have
+a first cell, and whether it is an empty fragment of a kept primary that
+credits at its load) are decoded as the descriptor enters its queue and
+stored beside it, so the load reads them from the queue head without a
+compare. Passing them straight on when nothing waits
 would save 3 cycles at the start of an output's first event, but the earlier
 reads take banks that the writes need and lowered the input duty of the
 throughput run by 3 points. The walk
@@ -705,7 +757,14 @@ row that carry no fragment (two beats each) can leave idle cycles.
      - ``tb/egress_rate`` (``make test UNIT=tb``)
 
 ``evb_buffer`` grants two reads per cycle to different banks, round robin
-over the four outputs, and avoids banks blocked by the link queues. In the
+over the four outputs, and avoids banks blocked by the link queues. Each
+output offers its oldest read and the read behind it. The arbiter takes the
+first head from its pointer and then another output's head in another bank,
+and only when no such head is found, the first output whose two reads lie in
+two free banks takes both slots. A pair that passes over the first head
+leaves the pointer on it, so that head keeps its turn. The link of each read
+cell returns a cycle ahead of its data, so a chain's next read can be formed
+before the data arrives. In the
 cycle after the grant it drives each bank from its read or its write, and the
 RAM registers that request, so the data bank is read two cycles after the
 grant. The link word of the same cell is requested from ``evb_frag_store`` in

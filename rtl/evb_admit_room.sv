@@ -41,6 +41,7 @@ module evb_admit_room
 );
 
   localparam int unsigned ChargeWindow = 3;
+  localparam int unsigned NumChargeSets = 1 << NumCommitSlots;
   localparam int unsigned DebitWindow = 9;
   localparam int unsigned RoomSettle = 16;
   localparam int unsigned RoomSettleW = $clog2(RoomSettle + 1);
@@ -51,61 +52,70 @@ module evb_admit_room
   typedef logic [ShiftW-1:0] shift_t;
 
   // Charge and leak accounts
-  acct_t                          charge_now;
-  acct_t                          return_now;
-  acct_t                          leak_now;
-  acct_t                          charged_q;
-  acct_t                          leaked_q;
-  logic        [ChargeWindow-1:0] charge_seen_q;
-  acct_t       [ChargeWindow-1:0] charge_history_q;
-  acct_t                          pending_charge_q;
-  logic                           blackout;
-  logic                           blackout_q;
+  acct_t       [NumChargeSets-1:0] charge_option;
+  acct_t       [NumChargeSets-1:0] room_option;
+  acct_t                           room_less_holds;
+  acct_t                           charge_now;
+  acct_t                           return_now;
+  acct_t                           leak_now;
+  acct_t                           charged_q;
+  acct_t                           leaked_q;
+  logic        [ ChargeWindow-1:0] charge_seen_q;
+  acct_t       [ ChargeWindow-1:0] charge_history_q;
+  acct_t                           pending_charge_q;
+  logic                            blackout;
+  logic                            blackout_q;
 
   // Level copies
-  cell_count_t                    xoff_q;
-  cell_count_t                    headroom_q;
-  acct_t                          need_q;
-  acct_t                          xon_q;
-  logic        [  NumClasses-1:0] watched_q;
-  logic                           any_watched_q;
-  shift_t      [  NumClasses-1:0] shift_q;
-  logic                           levels_changed;
-  logic        [ RoomSettleW-1:0] room_settle_q;
+  cell_count_t                     xoff_q;
+  cell_count_t                     headroom_q;
+  acct_t                           need_q;
+  acct_t                           xon_q;
+  logic        [   NumClasses-1:0] watched_q;
+  logic                            any_watched_q;
+  shift_t      [   NumClasses-1:0] shift_q;
+  logic                            levels_changed;
+  logic        [  RoomSettleW-1:0] room_settle_q;
 
   // Mirror of BUSY cause 0
-  logic        [  NumClasses-1:0] class_low;
-  logic        [  NumClasses-1:0] class_high;
-  logic                           space_busy_d;
-  logic                           space_busy_q;
+  logic        [   NumClasses-1:0] class_low;
+  logic        [   NumClasses-1:0] class_high;
+  logic                            space_busy_d;
+  logic                            space_busy_q;
 
   // Headroom term
-  acct_t       [  NumClasses-1:0] slack_q;
-  acct_t       [  NumClasses-1:0] term_q;
-  acct_t       [    NumPairs-1:0] term_pair_q;
-  acct_t                          term_min_q;
-  acct_t                          headroom_room_q;
-  acct_t                          debit_now;
-  acct_t       [ DebitWindow-1:0] debit_history_q;
-  acct_t                          pending_debit_q;
+  acct_t       [   NumClasses-1:0] slack_q;
+  acct_t       [   NumClasses-1:0] term_q;
+  acct_t       [     NumPairs-1:0] term_pair_q;
+  acct_t                           term_min_q;
+  acct_t                           headroom_room_q;
+  acct_t                           debit_now;
+  acct_t       [  DebitWindow-1:0] debit_history_q;
+  acct_t                           pending_debit_q;
 
   // Room
-  acct_t                          step_cells_q;
-  acct_t                          recent_cells_q;
-  acct_t                          cap_room_q;
-  acct_t                          pool_room_q;
-  acct_t                          room_base_q;
-  acct_t                          room_d;
-  acct_t                          room_q;
+  acct_t                           step_cells_q;
+  acct_t                           recent_cells_q;
+  acct_t                           cap_room_q;
+  acct_t                           pool_room_q;
+  acct_t                           room_base_q;
+  acct_t                           room_d;
+  acct_t                           room_q;
 
   // Sum the charges of this cycle and take the return and its leak
+  // The charge cells arrive ahead of their valid bits, which the monitor
+  // decides on the room of this cycle. So the sum of each set of valid bits is
+  // built first and the valid bits select one, here and in the room below.
   always_comb begin
-    charge_now = '0;
-    for (int s = 0; s < NumCommitSlots; s++) begin
-      if (mon_charge_valid_i[s]) begin
-        charge_now = charge_now + acct_t'(mon_charge_cells_i[s]);
+    for (int unsigned v = 0; v < NumChargeSets; v++) begin
+      charge_option[v] = '0;
+      for (int s = 0; s < NumCommitSlots; s++) begin
+        if (v[s]) begin
+          charge_option[v] = charge_option[v] + acct_t'(mon_charge_cells_i[s]);
+        end
       end
     end
+    charge_now = charge_option[mon_charge_valid_i];
     return_now = mon_return_valid_i ? acct_t'(mon_return_cells_i) : '0;
     leak_now   = mon_return_valid_i ? acct_t'(mon_leak_cells_i) : '0;
   end
@@ -327,7 +337,11 @@ module evb_admit_room
   // The room closes in the cycle in which cause 0 rises, so no charge is
   // raised while it is asserted.
   always_comb begin
-    room_d = room_base_q - recent_cells_q - debit_now;
+    room_less_holds = room_base_q - recent_cells_q - (hold_cells_i <<< 1);
+    for (int unsigned v = 0; v < NumChargeSets; v++) begin
+      room_option[v] = room_less_holds - charge_option[v];
+    end
+    room_d = room_option[mon_charge_valid_i];
     if (room_d[AcctW-1] || !cfg_valid_i || cfg_changed_i || settling_i ||
         (room_settle_q != '0) || reinit_i || space_busy_d) begin
       room_d = '0;
@@ -371,5 +385,7 @@ module evb_admit_room
   `EVB_COVER(TwoChargesInOneCycle, mon_charge_valid_i == '1)
   `EVB_COVER(LeakWithReturn, mon_return_valid_i && (mon_leak_cells_i != '0))
   `EVB_ASSERT_INIT(EvenClasses, NumClasses == 2 * NumPairs)
+  `EVB_ASSERT(RoomOptionTakesDebit,
+              room_option[mon_charge_valid_i] == room_base_q - recent_cells_q - debit_now)
 
 endmodule

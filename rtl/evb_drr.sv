@@ -50,14 +50,18 @@ module evb_drr
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic [ContenderW-1:0] contender_t;
 
-  deficit_t [NumContenders-1:0] deficit_q;
-  deficit_t [NumContenders-1:0] deficit_d;
+  deficit_t [NumContenders-1:0] balance_q;
+  deficit_t [NumContenders-1:0] balance_d;
+  deficit_t [NumContenders-1:0] charged;
+  deficit_t [NumContenders-1:0] refilled;
   logic [NumContenders-1:0] ready;
   logic [NumContenders-1:0] unused_q;
   logic [NumContenders-1:0] positive;
   logic [NumContenders-1:0] eligible;
+  logic [NumContenders-1:0] eligible_after;
+  logic [NumContenders-1:0] after_q;
+  logic [NumContenders-1:0] after_d;
   logic [ShiftW-1:0] shift_q;
-  contender_t pointer_q;
   contender_t pick;
   contender_t charge_index;
   logic pick_found;
@@ -65,6 +69,9 @@ module evb_drr
   logic [NumContenders-1:0][QuantumW-1:0] quantum;
   deficit_t [NumContenders-1:0] credit_d;
   deficit_t [NumContenders-1:0] credit_q;
+  deficit_t [NumContenders-1:0] credit;
+  logic granted_q;
+  logic widened_q;
   logic widen;
 
   // Treat a zero quantum as one byte so a contender cannot starve
@@ -78,49 +85,58 @@ module evb_drr
   assign ready = {mon_ready_i, ready_i};
   assign charge_index = charge_mon_i ? contender_t'(MonContender) : contender_t'(charge_cls_i);
 
-  // A contender may send while its deficit is above zero
+  // A contender may send while its deficit is above zero. Each balance holds its deficit less
+  // one, so the test is the sign bit alone and needs no compare of the whole word.
   always_comb begin
     for (int unsigned c = 0; c < NumContenders; c++) begin
-      positive[c] = !deficit_q[c][DeficitW-1] && (deficit_q[c] != '0);
+      positive[c] = !balance_q[c][DeficitW-1];
     end
   end
 
   assign eligible = ready & positive;
+  assign eligible_after = eligible & after_q;
 
-  // Keep serving the current contender while it is eligible, then move round
+  // Keep serving the current contender while it is eligible, then move round. The mask marks
+  // the contenders at or after the last pick, so the lowest eligible one in it comes first.
   always_comb begin
-    contender_t index;
-    pick = pointer_q;
+    pick = '0;
     pick_found = 1'b0;
-    for (int unsigned k = 0; k < NumContenders; k++) begin
-      index = contender_t'(32'(pointer_q) + k >= NumContenders ?
-          32'(pointer_q) + k - NumContenders : 32'(pointer_q) + k);
-      if (!pick_found && eligible[index]) begin
-        pick = index;
+    for (int c = NumContenders - 1; c >= 0; c--) begin
+      if (eligible[c]) begin
+        pick = contender_t'(c);
         pick_found = 1'b1;
       end
+    end
+    for (int c = NumContenders - 1; c >= 0; c--) begin
+      if (eligible_after[c]) begin
+        pick = contender_t'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumContenders; c++) begin
+      after_d[c] = contender_t'(c) >= pick;
     end
   end
 
   // Start a new round when every ready class has spent its deficit. Rounds
   // that follow without a send double the credit, so a lone class with a small
   // quantum and large events does not idle for many refill cycles. Every ready
-  // class gets the same number of rounds, which keeps the shares.
-  assign refill = free_i && (ready != '0) && (eligible == '0);
+  // class gets the same number of rounds, which keeps the shares. No round
+  // starts in the cycle after a grant, while the credit register still holds
+  // the shift from before the grant.
+  assign refill = free_i && (ready != '0) && (eligible == '0) && !granted_q;
   assign widen  = refill && (shift_q != ShiftW'(ShiftMax));
 
   // Keep each class's credit, its quantum shifted by the rounds without a
-  // send, in a register. The shifts for the next cycle are built ahead of the
-  // grant and the refill, which only choose between them.
+  // send, in a register that trails the shift by one cycle, so the late grant
+  // never reaches the credit registers. A flag of the last cycle's widening
+  // doubles the register at the refill.
   always_comb begin
     for (int unsigned c = 0; c < NumContenders; c++) begin
-      if (grant_i) begin
-        credit_d[c] = deficit_t'(quantum[c]);
-      end else if (widen) begin
-        credit_d[c] = deficit_t'(quantum[c]) <<< (shift_q + 1'b1);
-      end else begin
-        credit_d[c] = deficit_t'(quantum[c]) <<< shift_q;
-      end
+      credit_d[c] = deficit_t'(quantum[c]) <<< shift_q;
+      credit[c]   = widened_q ? (credit_q[c] <<< 1) : credit_q[c];
     end
   end
 
@@ -135,34 +151,41 @@ module evb_drr
     end
   end
 
+  // Build the charged and the refilled balance ahead of the refill, which picks one
   always_comb begin
-    deficit_d = deficit_q;
     for (int unsigned c = 0; c < NumContenders; c++) begin
       if (charge_valid_i && (charge_index == contender_t'(c))) begin
-        deficit_d[c] = deficit_d[c] - deficit_t'(charge_bytes_i);
+        charged[c] = balance_q[c] - deficit_t'(charge_bytes_i);
+      end else begin
+        charged[c] = balance_q[c];
       end
-      if (refill) begin
-        if (ready[c]) begin
-          deficit_d[c] = deficit_d[c] + credit_q[c];
-        end else if (unused_q[c] && positive[c]) begin
-          deficit_d[c] = '0;
-        end
+      refilled[c] = charged[c] + credit[c];
+      if (refill && ready[c]) begin
+        balance_d[c] = refilled[c];
+      end else if (refill && unused_q[c] && positive[c]) begin
+        balance_d[c] = '1;
+      end else begin
+        balance_d[c] = charged[c];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deficit_q <= '0;
+      balance_q <= '1;
       credit_q  <= '0;
+      granted_q <= 1'b1;
+      widened_q <= 1'b0;
       shift_q   <= '0;
-      pointer_q <= '0;
+      after_q   <= '1;
     end else begin
-      deficit_q <= deficit_d;
+      balance_q <= balance_d;
       credit_q  <= credit_d;
+      granted_q <= grant_i;
+      widened_q <= widen;
       if (grant_i) begin
-        pointer_q <= pick;
-        shift_q   <= '0;
+        after_q <= after_d;
+        shift_q <= '0;
       end else if (widen) begin
         shift_q <= shift_q + 1'b1;
       end
@@ -175,14 +198,15 @@ module evb_drr
 
   // Check the deficits stay in range
   for (genvar c = 0; c < NumContenders; c++) begin : gen_range
-    `EVB_ASSERT(DeficitAboveFloor, deficit_q[c] > -(deficit_t'(MaxOwed) <<< EventBytesW))
+    `EVB_ASSERT(DeficitAboveFloor, balance_q[c] >= -(deficit_t'(MaxOwed) <<< EventBytesW))
   end
   `EVB_ASSERT(GrantOnlyOnPick, grant_i |-> pick_valid_o || pick_mon_o)
   `EVB_ASSERT(MonChargeOnlyCopy, charge_valid_i && charge_mon_i |-> mon_owed_i)
   for (genvar c = 0; c < NumContenders; c++) begin : gen_credit
-    `EVB_ASSERT(CreditMatchesShift, refill |-> credit_q[c] == (deficit_t'(quantum[c]) <<< shift_q))
+    `EVB_ASSERT(CreditMatchesShift, refill |-> credit[c] == (deficit_t'(quantum[c]) <<< shift_q))
   end
   `EVB_ASSERT(NoRefillOnGrant, !(grant_i && refill))
+  `EVB_ASSERT(NoRefillAfterGrant, granted_q |-> !refill)
   `EVB_ASSERT_KNOWN(PickKnown, {pick_valid_o, pick_mon_o, pick_cls_o})
   `EVB_ASSERT_INIT(WideEnough, DeficitW > EventBytesW + $clog2(MaxOwed) + 1)
 

@@ -66,7 +66,6 @@ module evb_egress_walk
   localparam int unsigned ChainW = $clog2(NumChains);
   localparam int unsigned CreditW = $clog2(ReturnDepth + 1);
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
-  localparam int unsigned DescEntryW = PortW + $bits(class_t) + 2 + $bits(desc_t);
   localparam int unsigned FragEntryW = PortW + $bits(desc_t);
   localparam int unsigned ReturnW = CellDataW + 1;
   localparam int unsigned RequestW = $bits(cell_read_t) + ChainW;
@@ -76,12 +75,17 @@ module evb_egress_walk
   typedef logic [ChainW-1:0] chain_t;
 
   typedef struct packed {
-    port_t  port;
-    class_t cls;
-    logic   keep;
-    logic   credit;
-    desc_t  desc;
+    port_t                port;
+    class_t               cls;
+    logic                 keep;
+    logic                 credit;
+    logic                 empty_credit;
+    logic                 active;
+    logic [NumChains-1:0] chain_ready;
+    desc_t                desc;
   } desc_entry_t;
+
+  localparam int unsigned DescEntryW = $bits(desc_entry_t);
 
   typedef struct packed {
     logic       error;
@@ -244,13 +248,23 @@ module evb_egress_walk
   end
 
   // Hold returned descriptors in port order
-  assign desc_in = '{
-          port: return_port,
-          cls: cls_q,
-          keep: keep_q,
-          credit: credit_q,
-          desc: desc_return_i
-      };
+  // The flags that a fragment load needs from its cell count are decoded here,
+  // so the load reads them from the queue head without a compare.
+  always_comb begin
+    desc_in = '{
+        port: return_port,
+        cls: cls_q,
+        keep: keep_q,
+        credit: credit_q,
+        empty_credit: credit_q && (desc_return_i.cells == '0),
+        active: desc_return_i.cells != '0,
+        chain_ready: '0,
+        desc: desc_return_i
+    };
+    for (int unsigned c = 0; c < NumChains; c++) begin
+      desc_in.chain_ready[c] = desc_return_i.cells > frag_cells_t'(c);
+    end
+  end
 
   evb_fifo #(
       .Width(DescEntryW),
@@ -300,7 +314,7 @@ module evb_egress_walk
   // fragment loads in the same cycle, since every read still in flight ends its chain. An empty
   // kept fragment credits at its load, so it loads a cycle after a last read that credits too.
   assign reads_drained = request_empty && inflight_empty;
-  assign load_empty_credit = desc_head.credit && (desc_head.desc.cells == '0);
+  assign load_empty_credit = desc_head.empty_credit;
   assign load_frag = (!frag_active_q || (last_read && !load_empty_credit)) && desc_valid &&
       frag_push_ready && (!dead_q || reads_drained);
   assign desc_pop = load_frag;
@@ -334,17 +348,15 @@ module evb_egress_walk
     end else begin
       // Load the next fragment's chain heads
       if (load_frag) begin
-        frag_active_q <= desc_head.desc.cells != '0;
-        frag_cls_q    <= desc_head.cls;
-        frag_keep_q   <= desc_head.keep;
-        frag_credit_q <= desc_head.credit;
-        dead_q        <= 1'b0;
-        cell_index_q  <= '0;
-        cell_total_q  <= desc_head.desc.cells;
-        chain_addr_q  <= desc_head.desc.head;
-        for (int unsigned c = 0; c < NumChains; c++) begin
-          chain_ready_q[c] <= desc_head.desc.cells > frag_cells_t'(c);
-        end
+        frag_active_q  <= desc_head.active;
+        frag_cls_q     <= desc_head.cls;
+        frag_keep_q    <= desc_head.keep;
+        frag_credit_q  <= desc_head.credit;
+        dead_q         <= 1'b0;
+        cell_index_q   <= '0;
+        cell_total_q   <= desc_head.desc.cells;
+        chain_addr_q   <= desc_head.desc.head;
+        chain_ready_q  <= desc_head.chain_ready;
         chain_broken_q <= '0;
       end else begin
         // Step past the issued or unreachable cell
@@ -551,6 +563,10 @@ module evb_egress_walk
   `EVB_ASSERT(
       ChainReadyOnlyBeforeEnd,
       frag_active_q && !dead_q |-> !(chain_ready_q[issue_chain] && chain_broken_q[issue_chain]))
+  `EVB_ASSERT(DescActiveMatchesCells,
+              desc_valid |-> desc_head.active == (desc_head.desc.cells != '0))
+  `EVB_ASSERT(DescEmptyCreditMatches,
+              desc_valid |-> desc_head.empty_credit == (desc_head.credit && !desc_head.active))
   `EVB_ASSERT(
       DescCellsMatchWords,
       desc_valid |-> 32'(desc_head.desc.cells) * CellWords - 32'(desc_head.desc.stored_words) < CellWords)

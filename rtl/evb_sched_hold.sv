@@ -80,8 +80,10 @@ module evb_sched_hold
   // Copy dones, taken a cycle late to line up with the keep decision
   logic copy_done_valid;
   handle_t copy_done_handle;
+  cell_count_t copy_done_cells;
   logic copy_done_valid_q;
   handle_t copy_done_handle_q;
+  cell_count_t copy_done_cells_q;
   logic copy_kept;
   logic copy_primary_now;
   logic copy_primary_same;
@@ -101,6 +103,9 @@ module evb_sched_hold
   logic [GroupSize-1:0] group_bits;
   logic [MemberW-1:0] member_index;
   handle_t walk_pick;
+  logic walk_take;
+  logic walk_pick_valid_q;
+  handle_t walk_pick_q;
   logic walk_issue;
   logic walk_busy;
   walk_stage_t walk_stage1_q;
@@ -109,6 +114,7 @@ module evb_sched_hold
   logic walk_out_valid_q;
   walk_job_t walk_out_q;
   cell_count_t walk_cells;
+  cell_count_t both_cells;
 
   // Walk dones of outstanding walks
   logic walk_done_valid;
@@ -123,14 +129,18 @@ module evb_sched_hold
   assign keep_o      = wait_valid_i && !wait_copy_i && holder_q[wait_handle_i];
   assign monitored_o = wait_valid_i && !wait_copy_i && monitored_q[wait_handle_i];
 
-  // Pick the copy done of the cycle, which only the monitoring destination sends
+  // Pick the copy done of the cycle, which only the monitoring destination sends. Its charge is
+  // looked up from the class the done carries, which keeps the per-handle class read off the
+  // return path.
   always_comb begin
     copy_done_valid  = 1'b0;
     copy_done_handle = '0;
+    copy_done_cells  = '0;
     for (int unsigned d = 0; d < NumDests; d++) begin
       if (done_valid_i[d] && done_i[d].copy) begin
         copy_done_valid  = 1'b1;
         copy_done_handle = done_i[d].handle;
+        copy_done_cells  = cfg_i.cls[done_i[d].cls].max_event_cells;
       end
     end
   end
@@ -139,10 +149,12 @@ module evb_sched_hold
     if (!rst_ni) begin
       copy_done_valid_q  <= 1'b0;
       copy_done_handle_q <= '0;
+      copy_done_cells_q  <= '0;
     end else begin
       copy_done_valid_q <= copy_done_valid;
       if (copy_done_valid) begin
         copy_done_handle_q <= copy_done_handle;
+        copy_done_cells_q  <= copy_done_cells;
       end
     end
   end
@@ -170,7 +182,7 @@ module evb_sched_hold
   assign copy_kept = kept_q[copy_done_handle_q] ||
       (keep_o && (wait_handle_i == copy_done_handle_q));
   assign whole_return = copy_done_valid_q && !copy_kept;
-  assign whole_cells = cfg_i.cls[cls_q[copy_done_handle_q]].max_event_cells;
+  assign whole_cells = copy_done_cells_q;
 
   // Release a primary done without keep as before, and hold a kept one for its walk
   always_comb begin
@@ -230,8 +242,8 @@ module evb_sched_hold
       end
 
       if (walk_issue) begin
-        walk_owed_q[walk_pick] <= 1'b0;
-        walk_wait_q[walk_pick] <= 1'b1;
+        walk_owed_q[walk_pick_q] <= 1'b0;
+        walk_wait_q[walk_pick_q] <= 1'b1;
       end
       if (walk_done_valid) begin
         walk_wait_q[walk_done_i.handle] <= 1'b0;
@@ -247,7 +259,7 @@ module evb_sched_hold
   ) u_received_ram (
       .clk_i  (clk_i),
       .re_i   (walk_issue),
-      .raddr_i(walk_pick),
+      .raddr_i(walk_pick_q),
       .rdata_o(walk_ports),
       .we_i   (record_valid_i),
       .waddr_i(record_handle_i),
@@ -267,7 +279,7 @@ module evb_sched_hold
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (group_request),
-      .advance_i  (walk_issue),
+      .advance_i  (walk_take),
       .gnt_o      (group_grant_unused),
       .gnt_valid_o(group_valid),
       .gnt_index_o(group_index)
@@ -287,11 +299,27 @@ module evb_sched_hold
   assign walk_pick = (NumGroups > 1) ? handle_t'({group_index, member_index}) :
       handle_t'(member_index);
 
-  // Read the mask, then hold the job until the walker takes it. Walks are one per copy and far
-  // apart, so one job at a time in the read pipeline is enough.
-  assign walk_busy = walk_stage1_q.valid || walk_stage2_q.valid || walk_out_valid_q;
-  assign walk_issue = group_valid && !walk_busy;
+  // Register the pick and issue it in the next cycle, which keeps the search of the owed flags
+  // apart from the class read. Walks are one per copy and far apart, so one job at a time from
+  // the pick to the walker is enough.
+  assign walk_busy = walk_pick_valid_q || walk_stage1_q.valid || walk_stage2_q.valid ||
+      walk_out_valid_q;
+  assign walk_take = group_valid && !walk_busy;
+  assign walk_issue = walk_pick_valid_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pick_valid_q <= 1'b0;
+      walk_pick_q       <= '0;
+    end else begin
+      walk_pick_valid_q <= walk_take;
+      if (walk_take) begin
+        walk_pick_q <= walk_pick;
+      end
+    end
+  end
+
+  // Read the mask, then hold the job until the walker takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_stage1_q    <= '0;
@@ -301,8 +329,8 @@ module evb_sched_hold
     end else begin
       walk_stage1_q.valid <= walk_issue;
       if (walk_issue) begin
-        walk_stage1_q.handle <= walk_pick;
-        walk_stage1_q.cls    <= cls_q[walk_pick];
+        walk_stage1_q.handle <= walk_pick_q;
+        walk_stage1_q.cls    <= cls_q[walk_pick_q];
       end
       walk_stage2_q <= walk_stage1_q;
       if (walk_out_valid_q && release_walk_ready_i) begin
@@ -331,7 +359,10 @@ module evb_sched_hold
   assign walk_release_valid_o = walk_done_valid;
   assign walk_release_handle_o = walk_done_i.handle;
 
-  // Add up returns that meet, so that the port carries one per cycle
+  // Add up returns that meet, so that the port carries one per cycle. The sum is built ahead of
+  // the late keep decision, which only selects it.
+  assign both_cells = whole_cells + walk_cells;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       return_valid_q <= 1'b0;
@@ -339,8 +370,16 @@ module evb_sched_hold
       leak_cells_q   <= '0;
     end else begin
       return_valid_q <= whole_return || walk_done_valid;
-      return_cells_q <= (whole_return ? whole_cells : '0) + (walk_done_valid ? walk_cells : '0);
-      leak_cells_q   <= walk_done_valid ? walk_done_i.unreached : '0;
+      if (whole_return && walk_done_valid) begin
+        return_cells_q <= both_cells;
+      end else if (whole_return) begin
+        return_cells_q <= whole_cells;
+      end else if (walk_done_valid) begin
+        return_cells_q <= walk_cells;
+      end else begin
+        return_cells_q <= '0;
+      end
+      leak_cells_q <= walk_done_valid ? walk_done_i.unreached : '0;
     end
   end
 
@@ -355,8 +394,7 @@ module evb_sched_hold
   // only held walk dones arrive here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{group_grant_unused, done_i[0].cls, done_i[0].bytes,
-                    done_i[NumDests-1].cls, done_i[NumDests-1].bytes, walk_done_i.held};
+  assign unused = ^{group_grant_unused, done_i[0].bytes, done_i[NumDests-1].bytes, walk_done_i.held};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the holds, walks and returns
@@ -364,9 +402,13 @@ module evb_sched_hold
               $onehot0({done_valid_i[0] && done_i[0].copy, done_valid_i[1] && done_i[1].copy,
                         done_valid_i[2] && done_i[2].copy, done_valid_i[3] && done_i[3].copy}))
   `EVB_ASSERT(CopyDoneOfHolder, copy_done_valid_q |-> holder_q[copy_done_handle_q])
+  `EVB_ASSERT(
+      CopyDoneCellsOfClass,
+      copy_done_valid_q |-> copy_done_cells_q == cfg_i.cls[cls_q[copy_done_handle_q]].max_event_cells)
   `EVB_ASSERT(KeepOnlyIfHolder, keep_o |-> holder_q[wait_handle_i])
   `EVB_ASSERT(KeepOnce, keep_o |-> !kept_q[wait_handle_i])
-  `EVB_ASSERT(WalkOnlyForKept, walk_issue |-> kept_q[walk_pick] && !walk_wait_q[walk_pick])
+  `EVB_ASSERT(WalkOnlyForKept, walk_issue |-> kept_q[walk_pick_q] && !walk_wait_q[walk_pick_q])
+  `EVB_ASSERT(WalkPickStillOwed, walk_issue |-> walk_owed_q[walk_pick_q])
   `EVB_ASSERT(WalkDoneOfIssued, walk_done_valid_i |-> walk_wait_q[walk_done_i.handle])
   `EVB_ASSERT(
       UnreachedWithinCharge,
