@@ -31,6 +31,10 @@ case $mode in
         seed=$1
         log=$2
         shift 2
+        if [[ ! -f $workdir/$top.args ]]; then
+            echo "sim.sh: $workdir/$top.args missing, compile first" | tee "$log" >&2
+            exit 3
+        fi
         # Run one test and keep its log
         # shellcheck disable=SC2046
         poppy sim $(cat "$workdir/$top.args") --seed "$seed" --threads 1 \
