@@ -610,9 +610,11 @@ Two submodules of ``evb_sched`` carry the monitoring copies:
        release walks, their memory of received masks, and the charge returns.
 
 Each close that is not a discard counts against its class prescale as it
-arrives, slot 0 first. A chosen close never takes the bypass, and a close in
-slot 1 does not take it either when slot 0 is chosen, so it cannot overtake
-that event. The copy is decided one cycle later from registers: the places
+arrives, slot 0 first. No close of a class with a prescale takes the bypass,
+and a close in slot 1 does not take it either when slot 0 holds such a close,
+so it cannot overtake that event. The commit reads a registered flag of the
+class rather than the choice, which keeps the prescale compare off the path
+from the close into the record read. The copy is decided one cycle later from registers: the places
 left in the monitor queue (16 handles, a place freed when its copy is taken
 for dispatch) and ``mon_room_i``. A copy pushes its handle, raises
 ``mon_charge_valid_o`` with the class maximum event size in that cycle, and

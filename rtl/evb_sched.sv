@@ -69,6 +69,7 @@ module evb_sched
   dest_t chosen_dest;
   handle_count_t [NumDests-1:0] load;
   logic [NumClasses-1:0] id_ordered;
+  logic [NumClasses-1:0] monitored_q;
 
   // Close path
   handle_t [NumCommitSlots-1:0] closed_handle;
@@ -184,6 +185,19 @@ module evb_sched
     end
   end
 
+  // Note the monitored classes, which never take the bypass
+  // The configuration changes only while the block is drained, so the flags are current long
+  // before the next close reads them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      monitored_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        monitored_q[c] <= cfg_i.cls[c].mon_prescale != '0;
+      end
+    end
+  end
+
   // Choose the destination of each opened event
   evb_dest_select u_dest_select (
       .clk_i  (clk_i),
@@ -278,7 +292,7 @@ module evb_sched
       .id_ordered_i     (id_ordered),
       .closed_valid_i   (closed_valid_i),
       .closed_i         (closed_i),
-      .chosen_i         (chosen),
+      .monitored_i      (monitored_q),
       .arrive_cls_i     (closed_cls),
       .arrive_dest_i    (closed_dest),
       .close_cls_i      (close_cls),
@@ -619,6 +633,9 @@ module evb_sched
   `EVB_ASSERT(SelectOfOfferedHead, select_valid |-> (head_ready | head_skip) != '0)
   `EVB_ASSERT(PopMatchesTake, (select_pop != '0) == select_take)
   `EVB_ASSERT(DispatchMatchesGrant, (select_dispatch != '0) == dispatch)
+  for (genvar s = 0; s < NumCommitSlots; s++) begin : gen_choice_checks
+    `EVB_ASSERT(ChoiceOfMonitoredClass, chosen[s] |-> monitored_q[closed_cls[s]])
+  end
   `EVB_ASSERT(MonTakeOfHead, mon_take |-> mon_head_valid && dest_free[cfg_i.mon_dest])
   `EVB_ASSERT(OneRecordReadPerCycle, $onehot0({dispatch, bypass, mon_take}))
   `EVB_ASSERT_KNOWN(ControlKnown, {event_valid_o, release_valid_o, idle_o})

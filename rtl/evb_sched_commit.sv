@@ -18,8 +18,8 @@ module evb_sched_commit
     input logic       [NumCommitSlots-1:0] closed_valid_i,
     input close_rec_t [NumCommitSlots-1:0] closed_i,
 
-    // Closes chosen for monitoring, which take the queued path
-    input logic [NumCommitSlots-1:0] chosen_i,
+    // Classes with a prescale, whose closes take the queued path
+    input logic [NumClasses-1:0] monitored_i,
 
     // Class and destination of the arriving and the registered closes
     input class_t [NumCommitSlots-1:0] arrive_cls_i,
@@ -178,15 +178,19 @@ module evb_sched_commit
     end
   end
 
-  // A chosen close goes to its queue, so no later slot of the cycle may pass it in the bypass
+  // Keep every close of a monitored class off the bypass, so that its choice is settled before its
+  // primary can be dispatched. The class flag is read in place of the choice because it is known
+  // a level earlier. Such a close goes to its queue, so no later slot of the cycle may pass it.
   always_comb begin
-    logic earlier_chosen;
-    earlier_chosen = 1'b0;
+    logic earlier_monitored;
+    earlier_monitored = 1'b0;
     for (int unsigned s = 0; s < NumCommitSlots; s++) begin
-      bypass_fit[s] = closed_valid_i[s] && !closed_i[s].discard && !chosen_i[s] &&
-          !earlier_chosen && !id_ordered_i[arrive_cls_i[s]] && dest_idle_i[arrive_dest_i[s]] &&
+      bypass_fit[s] = closed_valid_i[s] && !closed_i[s].discard &&
+          !monitored_i[arrive_cls_i[s]] && !earlier_monitored &&
+          !id_ordered_i[arrive_cls_i[s]] && dest_idle_i[arrive_dest_i[s]] &&
           !dest_backlog_i[arrive_dest_i[s]] && !appends_pending;
-      earlier_chosen = earlier_chosen || chosen_i[s];
+      earlier_monitored = earlier_monitored ||
+          (closed_valid_i[s] && !closed_i[s].discard && monitored_i[arrive_cls_i[s]]);
     end
   end
 
@@ -241,7 +245,9 @@ module evb_sched_commit
 
   // Check the bypass and the stages
   `EVB_ASSERT(OneBypassPerCycle, $onehot0(bypass_take))
-  `EVB_ASSERT(ChosenNeverBypassed, (bypass_take & chosen_i) == '0)
+  for (genvar s = 0; s < NumCommitSlots; s++) begin : gen_bypass_checks
+    `EVB_ASSERT(MonitoredNeverBypassed, bypass_take[s] |-> !monitored_i[arrive_cls_i[s]])
+  end
   `EVB_ASSERT(BypassAloneInFlight, bypass_o |-> !appends_pending)
   `EVB_ASSERT(BypassToIdleDest,
               bypass_o |-> dest_idle_i[bypass_dest_o] && !dest_backlog_i[bypass_dest_o])
