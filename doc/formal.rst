@@ -688,6 +688,10 @@ The following properties are checked in simulation only, or not at all:
   way within that limit.
 * The scheduler bound for an event that waits behind events of other classes,
   which depends on the round-robin quanta and the event sizes.
+* The held cells of the block (``HeldCellsCovered`` and
+  ``HeldFreeOfKeptRead``), which run in the top-level tests only. The unit
+  proofs of `Monitoring copies`_ cover the steps of a hold one unit at a
+  time, but no proof joins the class credits of the outputs to the charges.
 
 The block checks are also weaker than the requirements in places:
 
@@ -934,6 +938,324 @@ The checker does not cover the following:
 * The other registers of ``evb_watermarks`` and the clearing of registers
   that lag the newest ID.
 
+Monitoring copies
+-----------------
+
+Six checkers cover the monitoring copies, from the choice of a copy to the
+return of its charge. Five are bound into the units that carry the copies
+and run in the proofs, and one is bound into ``evb_top`` and runs in the
+top-level tests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Checker
+     - Bound into
+     - Reference state
+   * - ``evb_sched_monitor_check``
+     - ``evb_sched_monitor``
+     - The choices of the last cycle with their class and charge, and a
+       queue of the copies in the order they were made.
+   * - ``evb_sched_hold_check``
+     - ``evb_sched_hold``
+     - Per handle: holder, copy sent and finished, primary sent and
+       finished, kept, walk handed to the walker, charge and class.
+   * - ``evb_admit_room_check``
+     - ``evb_admit_room``
+     - The charged and leaked cells of the last three cycles.
+   * - ``evb_admit_check``
+     - ``evb_admit``
+     - A ledger per class kept from the moves at the ports, and the totals
+       that stage 3 of admission is computed from.
+   * - ``evb_buffer_check``
+     - ``evb_buffer``
+     - The reads taken in the last three cycles.
+   * - ``evb_hold_cells_check``
+     - ``evb_top``
+     - A bit per cell read with the keep bit and not freed, and the count of
+       cells credited to the classes by kept primaries and not yet freed.
+
+Monitoring properties
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Statement
+   * - ``ChargesFitRoom``
+     - The charges raised in one cycle add up to no more than ``mon_room_i``.
+   * - ``ChargeWithCopy``, ``ChargeIsEventSize``, ``CopyOfChoice``
+     - A charge is raised exactly with a copy, is the maximum event size of
+       the class at the choice, and names the handle and class chosen in the
+       cycle before.
+   * - ``QueueNeverOverflows``, ``HeadWhileQueued``, ``CopiesInChoiceOrder``
+     - The pushes of a cycle fit the places left after its pop, the queue
+       offers a head exactly while it holds a copy, and that head is the
+       oldest copy made (slot 0 ahead of slot 1 in one cycle).
+   * - ``KeepOnlyForHolder``, ``KeepForEveryHolder``
+     - A primary is dispatched with the keep bit exactly when its handle has
+       a copy that was made and had not finished one cycle before the
+       dispatch. A copy that finishes in the cycle of the take therefore
+       counts as finishing after it.
+   * - ``WalkAfterBothDones``, ``WalkOncePerKeep``, ``WalkJobOfHold``
+     - A release walk is handed to the walker only for a kept primary whose
+       primary and copy are both done, at most once per keep, with the
+       ``held`` bit and the class of the copy.
+   * - ``ReleaseAfterLastReader``, ``WalkReleaseAfterWalk``
+     - A primary done releases its handle only if the primary was not kept
+       and no copy of the handle waits or is being sent. A kept handle is
+       released only by the done of its walk.
+   * - ``WalkDoneOnlyOutstanding``, ``WalkReleaseNamesDone``
+     - A walk done is accepted, and releases its handle, exactly when a walk
+       of that handle is with the walker. Any other walk done is dropped.
+   * - ``ReturnOfCharge``, ``WalkReturnOfCharge``, ``ReturnWhenOwed``,
+       ``ReturnEqualsCharge``, ``LeakOfWalk``
+     - Each hold returns its charge once, in the cycle after the copy done
+       of a primary that was not kept or after the done of its walk, and the
+       return equals the charge of that handle (both added up when they
+       meet). The leaked cells are the unreached cells of that walk.
+   * - ``ChargedWithinCap``, ``ChargedAndLeakedWithinBuffer``
+     - The charge count never exceeds ``MON_CELLS``, and the charged and
+       leaked cells together never exceed the buffer.
+   * - ``LedgerFollowsMoves``
+     - The ledger of each class equals the event maxima debited at open,
+       less the share returns, unseen shares, unused grants, non-held frees
+       and keep credits that have reached it. Returns reach the ledger four
+       cycles after they arrive and debits one cycle after, and a reinit
+       empties both.
+   * - ``CategoriesTotalBuffer``
+     - Once the configuration has been held for 5 cycles, the categories add
+       up to the cells of the buffer: the free shared cells and the unused
+       reservations of stage 3, the class ledgers of three cycles before
+       (unseen shares, grants not written and cells allocated to the class),
+       and the charged and leaked cells of two cycles before.
+   * - ``PoolNetOfCharges``
+     - The pool term that the charge room starts from, plus the charged and
+       leaked cells it was computed from (three cycles before), never exceeds
+       the buffer.
+   * - ``KeptReadNeverFrees``, ``FreeOfPlainRead``, ``PlainReadsFreed``
+     - A read taken with the keep bit never frees its cell. Every free of the
+       buffer names a read taken three cycles before without the keep bit,
+       with its class and the ``held`` bit clear, and every such read frees
+       its cell.
+   * - ``HeldCellsCovered``, ``HeldCellsNotNegative``
+     - The cells credited to their classes by kept primaries and not yet
+       freed never exceed the charged plus the leaked cells.
+   * - ``HeldFreeOfKeptRead``
+     - A free with the ``held`` bit names a cell that was read with the keep
+       bit and not freed since.
+
+The ledger of a class is a single number at the ports of admission, so
+``CategoriesTotalBuffer`` sums unseen shares, grants not yet written and
+allocated cells as one term. Telling them apart needs the grants of the ID
+lane and the writes of the ports. The other checkers add helper
+assertions, which compare the reference state with the registers of the
+unit (for example ``MatchHolder``, ``MatchOwed`` and ``PendingChargesSummed``)
+or bound the pipeline terms. The induction needs them, and they run in
+simulation like the properties.
+
+The held cells of the block are counted from the class credits and not from
+the keep bits alone. A copy reads every cell with the keep bit, and if it
+finishes before its primary starts, its charge returns while the cells wait
+for the primary, which frees them as it reads them. Those cells stay in the
+ledger of their class, so they are covered, but not by a charge.
+``CoverKeptReadsBeyondHeld`` reaches that case.
+
+Assumptions of the monitoring jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every job starts in reset, and the reset is free after the first cycle.
+
+The monitor job assumes only that a pop takes an offered head. The
+configuration, the room, the closes and their classes are free.
+
+The hold job assumes what the monitor, the dispatch, the outputs and the
+walker guarantee:
+
+* A copy is made for a handle with no hold state, whose primary has not been
+  dispatched and is not dispatched in the same cycle, and the two slots name
+  different handles. The charges in flight never exceed the buffer
+  (``ChargedAndLeakedWithinBuffer``).
+* A copy is dispatched once, while its handle holds it. A primary is
+  dispatched once per event, and not while its handle is kept.
+* A done names an event that was dispatched and not done, at most one copy
+  done comes per cycle, and a copy done carries the class of its copy.
+* A walk done never names the handle of the job on offer or in the hold's
+  read path, and its unreached cells do not exceed the charge. The walker
+  reports only jobs it took. The hold counts a walk as waiting from the
+  cycle after its pick, three cycles before it is offered, and a done that
+  named such a handle would be accepted. Walk dones of other handles are
+  free, and are dropped.
+* The configuration is constant.
+
+The room job assumes that the charges of a cycle fit ``mon_room_o``
+(``ChargesFitRoom``), that a return does not exceed the charge count, that
+the leaked cells come with a return and do not exceed it, that the pool term
+meets ``PoolNetOfCharges``, that the holds in flight are within the buffer,
+and that ``MON_CELLS`` is constant. The headroom term and the mirror of BUSY
+cause 0 are cut and free, because they can only lower the room.
+
+The checker of ``evb_admit`` takes a ``Part`` parameter, set by
+``EVB_ADMIT_PART``. The job ``admit_ledger`` (part 1) proves
+``LedgerFollowsMoves`` with the sums of each stage of the return adders, and
+assumes nothing of the moves. The jobs ``admit_totals`` (part 2, the
+category total) and ``admit_pool`` (part 3, the pool term) take the ledgers
+as proved by part 1 and assume that the returns of a class never exceed what
+its ledger has debited, that the ledgers and the next holds fit the buffer,
+that the charged and leaked cells fit it (``ChargedAndLeakedWithinBuffer``),
+that the effective reservations and class maximum events fit it (a valid
+configuration), and that the configuration is constant. All three jobs cut
+the room unit, so the charged and leaked cells are free, and parts 2 and 3
+also cut the admission flags, the reservable counts and the return adders,
+which their properties do not read beyond the ledgers.
+
+The buffer job cuts the RAM banks and the write steer. Their outputs do not
+reach the read pipeline except through the banks a read may take, so the cut
+only adds behaviour.
+
+So the room job rests on the monitor job, the hold job (a return never
+exceeds the charges, which ``ReturnEqualsCharge`` gives per hold) and
+``admit_pool``, while the hold job and ``admit_pool`` rest on the bound of
+the room job, and ``admit_totals`` and ``admit_pool`` on ``admit_ledger``.
+The room job and the other two assume each other's results. This is sound
+because each property holds in a cycle if the other holds in the cycles
+before: the pool term reads the accounts three cycles late, a return follows
+its charge by at least two cycles, and the accounts move only by charges that
+fit the room registered a cycle earlier.
+
+Monitoring jobs
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 18 12 12
+
+   * - Job
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``sched_monitor``
+     - PDR (``abc pdr``)
+     - unbounded
+     - pass
+     - 3 s
+   * - ``sched_monitor_cover``
+     - cover (smtbmc, Yices)
+     - 12 cycles
+     - both reached (steps 2 and 3)
+     - 2 s
+   * - ``sched_hold``
+     - k-induction (smtbmc, Yices)
+     - induction, k = 4
+     - pass
+     - 33 s
+   * - ``sched_hold_cover``
+     - cover (smtbmc, Yices)
+     - 16 cycles
+     - all 3 reached (steps 1, 4 and 10)
+     - 2 s
+   * - ``admit_room_charges``
+     - k-induction (smtbmc, Bitwuzla)
+     - induction, k = 2
+     - pass
+     - 36 s
+   * - ``admit_ledger``
+     - k-induction (smtbmc, Bitwuzla)
+     - induction, k = 2
+     - pass
+     - 160 s
+   * - ``admit_pool``
+     - k-induction (smtbmc, Bitwuzla)
+     - induction, k = 5
+     - pass
+     - 8 s
+   * - ``admit_totals``
+     - k-induction (smtbmc, Bitwuzla)
+     - induction, k = 5
+     - undecided [1]_
+     - over 300 s
+   * - ``buffer_keep``
+     - PDR
+     - unbounded
+     - pass
+     - 5 s
+
+The jobs that finish within about two minutes (``sched_monitor``,
+``sched_monitor_cover``, ``sched_hold``, ``sched_hold_cover``,
+``admit_room_charges``, ``admit_pool`` and ``buffer_keep``) are listed in
+``dv/formal/ci_proofs.txt``. ``admit_ledger`` and ``admit_totals`` run in
+``make formal-all`` only. The times come from the same shared machine as the
+other results, with up to three jobs running.
+
+``admit_totals`` ended undecided. Its induction did not finish within the
+limit of 300 seconds, and without the range assertions of the pool term it
+fails on unreachable states. Bounded checks of the category total with
+Yices and Bitwuzla did not finish cycle 6, the first cycle in which it is
+checked, in the 2 to 3 minutes they were given, and ``abc bmc3`` did not
+finish that cycle in 15 minutes. PDR
+(``abc pdr``) did not converge in 15 minutes either. The total adds the terms
+of the four classes in another order than admission does, which is the
+obstacle that the flat cell total of the allocator met (see `What is not
+proved`_). The job is kept in ``make formal-all``, and the total holds as an
+assertion in the top-level tests.
+
+The checkers do not cover the following:
+
+* That an owed release walk is issued at all. The hold job shows at most one
+  walk per keep and no release of a kept handle without its walk. A walk
+  that never comes leaves its handle and charge held, which the drain checks
+  of the top-level tests (free cells and ``MON_CHARGED`` after the drain)
+  would report.
+* The port mask of a release walk, which is read from the memory of received
+  masks.
+* The split of a class ledger into unseen shares, grants not yet written and
+  allocated cells.
+* ``CategoriesTotalBuffer`` in a proof (see the result of ``admit_totals``).
+  It runs in the top-level tests.
+* The held cells of the block, which only the top-level tests check.
+
+Each job was shown to fail by planting one fault in a copy of the RTL and
+running it as a bounded check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 32 12
+
+   * - Fault
+     - Failed assertion
+     - Depth
+   * - The keep bit set for every primary
+     - ``KeepOnlyForHolder``
+     - 12
+   * - A walk done accepted without a walk waiting
+     - ``WalkDoneOnlyOutstanding``
+     - 14
+   * - The whole charge returned at every copy done, kept or not
+     - ``ReturnWhenOwed``
+     - 14
+   * - Slot 1 judged against the whole room when slot 0 is copied
+     - ``ChargesFitRoom``
+     - 8
+   * - A kept read frees its cell
+     - ``KeptReadNeverFrees``
+     - 8
+   * - The charges in flight left out of the pool term
+     - ``PoolTermBound``
+     - 26
+
+Monitoring checks in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/top_checks.f`` binds all six checkers into every top-level
+test, where they run as concurrent assertions without the assumptions. The
+monitoring tests ``mon_prescale``, ``mon_stalled_primary``,
+``mon_link_error`` and ``mon_reset``, and ``smoke``, passed with them and no
+assertion fired (seeds 301, 302, 307, 308 and 11, with the arguments of ``dv/tb/tests.list``).
+
 Simulation
 ----------
 
@@ -958,7 +1280,8 @@ concurrent assertions under the simulator:
    * - ``timeout``
      - close commit
    * - ``tb``
-     - block properties and header ID window (``dv/formal/top_checks.f``)
+     - block properties, header ID window and the monitoring copy checkers
+       (``dv/formal/top_checks.f``)
 
 The row placement check of a bank grows with the square of the bank size, so
 it runs only where a bank holds 16 rows or fewer. The other bank checks run at

@@ -9,3 +9,8 @@ dv/formal/evb_sched_check.sv
 dv/formal/evb_timeout_check.sv
 dv/formal/evb_drr_check.sv
 dv/formal/evb_id_window_check.sv
+dv/formal/evb_admit_check.sv
+dv/formal/evb_admit_room_check.sv
+dv/formal/evb_buffer_check.sv
+dv/formal/evb_sched_hold_check.sv
+dv/formal/evb_sched_monitor_check.sv

@@ -3,3 +3,15 @@ dv/formal/evb_top_check.sv
 dv/formal/evb_top_bind.sv
 dv/formal/evb_id_window_check.sv
 dv/formal/evb_id_window_bind.sv
+dv/formal/evb_admit_check.sv
+dv/formal/evb_admit_bind.sv
+dv/formal/evb_admit_room_check.sv
+dv/formal/evb_admit_room_bind.sv
+dv/formal/evb_buffer_check.sv
+dv/formal/evb_buffer_bind.sv
+dv/formal/evb_sched_hold_check.sv
+dv/formal/evb_sched_hold_bind.sv
+dv/formal/evb_sched_monitor_check.sv
+dv/formal/evb_sched_monitor_bind.sv
+dv/formal/evb_hold_cells_check.sv
+dv/formal/evb_hold_cells_bind.sv
