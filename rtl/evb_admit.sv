@@ -86,6 +86,8 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 reserved_less_event_q;
   acct_t       [  NumClasses-1:0]                 event_cells_q;
   alpha_log2_t [  NumClasses-1:0]                 alpha_log2_q;
+  logic        [  NumClasses-1:0]                 alpha_right_q;
+  logic        [  NumClasses-1:0][           2:0] alpha_shift_q;
   acct_t                                          reserved_pair_q       [2];
   acct_t                                          shared_pool_q;
   acct_t                                          cap_q;
@@ -165,15 +167,11 @@ module evb_admit
   wake_count_t                                    release_count_q;
 
   // Shift a cell count by a power of two, either way
-  function automatic acct_t scale(acct_t value, alpha_log2_t alpha_log2);
-    logic [2:0] amount;
-    amount = alpha_log2[2] ? 3'(-alpha_log2) : 3'(alpha_log2);
-    return alpha_log2[2] ? (value >>> amount) : (value <<< amount);
+  function automatic acct_t scale(acct_t value, logic right, logic [2:0] amount);
+    return right ? (value >>> amount) : (value <<< amount);
   endfunction
 
-  function automatic acct_t scale_up(acct_t value, alpha_log2_t alpha_log2);
-    logic [2:0] amount;
-    amount = 3'(-alpha_log2);
+  function automatic acct_t scale_up(acct_t value, logic [2:0] amount);
     return value <<< amount;
   endfunction
 
@@ -184,6 +182,8 @@ module evb_admit
       reserved_less_event_q <= '0;
       event_cells_q         <= '0;
       alpha_log2_q          <= '0;
+      alpha_right_q         <= '0;
+      alpha_shift_q         <= '0;
       reserved_pair_q       <= '{default: '0};
       shared_pool_q         <= '0;
       cap_q                 <= '0;
@@ -197,6 +197,9 @@ module evb_admit
             acct_t'(cfg_i.cls[c].max_event_cells);
         event_cells_q[c] <= acct_t'(cfg_i.cls[c].max_event_cells);
         alpha_log2_q[c] <= cfg_i.cls[c].alpha_log2;
+        alpha_right_q[c] <= cfg_i.cls[c].alpha_log2[2];
+        alpha_shift_q[c] <= cfg_i.cls[c].alpha_log2[2] ? -cfg_i.cls[c].alpha_log2 :
+            cfg_i.cls[c].alpha_log2;
       end
       reserved_pair_q[0] <= reserved_q[0] + reserved_q[1];
       reserved_pair_q[1] <= reserved_q[2] + reserved_q[3];
@@ -433,12 +436,14 @@ module evb_admit
         for (int k = 0; k < NumClasses; k++) begin
           room_less4_q[c][k] <= free_shared3_q - extra3_q[c] - event_cells_q[k];
         end
-        if (alpha_log2_q[c][2]) begin
-          below_threshold4_q[c] <= scale_up(shared_after3_q[c], alpha_log2_q[c]) < free_shared3_q;
+        if (alpha_right_q[c]) begin
+          below_threshold4_q[c] <= scale_up(shared_after3_q[c], alpha_shift_q[c]) < free_shared3_q;
         end else begin
-          below_threshold4_q[c] <= shared_after3_q[c] < scale(free_shared3_q, alpha_log2_q[c]);
+          below_threshold4_q[c] <= shared_after3_q[c] <
+              scale(free_shared3_q, 1'b0, alpha_shift_q[c]);
         end
-        threshold_room4_q[c] <= scale(free_shared3_q, alpha_log2_q[c]) - shared3_q[c];
+        threshold_room4_q[c] <= scale(free_shared3_q, alpha_right_q[c], alpha_shift_q[c]) -
+            shared3_q[c];
       end
       slack4_q        <= slack3_q;
       reserve_left4_q <= reserve_left3_q;
