@@ -453,3 +453,130 @@ requirements and the changed text (the other rows).
      - Stated in the specification. A held header keeps the block from being
        drained, so a run start cannot meet it.
      - ``event_table/event_table_window_precedence``, ``tb/window_dropped``
+
+Review of held events and monitoring copies
+-------------------------------------------
+
+Monitoring copies and the spy rest on held events: a primary that reads its
+cells with the keep bit, a release walk after the last reader, and holder
+charges capped by ``MON_CELLS`` and ``SPY_CELLS``. The plan of the held
+events was reviewed first (the first six rows). The specification of the
+monitoring copies was then reviewed by a reader who had only the requirements
+and the changed text (the other rows). The spy path is not built yet, so the
+row on its match point has no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``MON_CELLS`` and ``SPY_CELLS`` counted in the sum of reservations.
+       With 16 KiB fragments a hold needs 4,096 cells, so the throughput
+       class keeps 24,576 cells and the input duty falls from about 97% to
+       about 94.7% with no copy made.
+     - Target
+     - The two are caps, charged from the free shared cells when a hold is
+       taken and not counted in the reservations. The input target is
+       claimed with no copies running.
+     - ``tb/throughput_monitor_idle``, ``tb/throughput_monitor``
+   * - Destination 1 stalls. Two of its events are copied to ``MON_DEST`` 3
+       and the copies finish, but the primaries never read a cell, so no
+       release walk starts, the charge never returns, and every later copy
+       is skipped.
+     - High
+     - The keep bit is decided at the primary's dispatch. If every holder has
+       finished by then, the charge returns and the primary frees as usual.
+     - ``tb/mon_stalled_primary``, ``sched/sched_mon_hold``
+   * - Software reads the truncation record of event 5000, which has closed
+       and waits in its queue, and arms the spy with ID 5000. The match was
+       made at the close commit, so the event is sent and freed and the spy
+       stays armed for 2^32 IDs.
+     - Medium
+     - The spy matches at the primary's dispatch, before its first read.
+     - None. The spy path is not built (listed in the known issues).
+   * - A keep read credits the class while its cell stays allocated, so the
+       cell totals of release 1.0 count a held cell twice on the first read
+       of any held event.
+     - Invariant
+     - The categories are unreserved, unseen share, granted and not written,
+       allocated to a class, and covered by a holder's charge. Held cells
+       are at most the charges in use, and the charges at most their caps.
+     - ``formal/admit_room_charges``, ``formal/admit_ledger``, and the
+       held-cell assertions (``HeldCellsCovered``) in every top-level test,
+       among them ``tb/mon_stalled_primary``
+   * - ``MON_DEST`` 3. A copy of event 8 and the single send of event 11,
+       whose destination is 3, carry the same flag, so the scoreboard and the
+       ID-order check count event 11 zero times or event 8 twice.
+     - Medium
+     - A ``copy`` bit apart from the ``monitored`` bit.
+     - ``tb/mon_prescale``
+   * - A double-bit error hits a link word of a held event after its primary
+       has read and credited every cell. The release walk stops there and its
+       charge returns whole, so up to 63 allocated cells are charged to
+       nobody and admission counts them as free.
+     - Invariant
+     - The primary credits the descriptor's whole cell count, and the cells
+       the release walk cannot reach are counted as leaked until the leak
+       sweep at the next drain.
+     - ``tb/mon_link_error``, ``sched/sched_mon_hold``
+   * - A charge taken from the free shared cells lowers what an enabled
+       lossless class can reserve below ``XOFF_CELLS`` + ``HEADROOM_CELLS``
+       without BUSY rising in time, so accepts already in flight find no
+       room and lossless fragments are dropped.
+     - High
+     - A charge fits only if every enabled lossless class can still reserve
+       ``XOFF_CELLS`` + ``HEADROOM_CELLS`` after it, so no copy is made while
+       BUSY cause 0 is asserted.
+     - ``tb/mon_headroom``, ``admit/admit_random``
+   * - Reduced and formal builds. A monitor queue of 16 places against 64 or
+       8 handles lets a stalled ``MON_DEST`` hold every handle, and opens
+       stop for all classes.
+     - High
+     - The queue has one place per 32 handles, at least two, in the smaller
+       builds.
+     - ``sched_reduced/sched_reduced_mon_queue``
+   * - The text claimed that copies run at full rate. Every copy is a
+       second read of its cells and a charge against the shared pool, so the
+       input and output rates with copies running are lower.
+     - Low
+     - The claim was removed. The input target is claimed with no copies,
+       and the figures with copies are reported for information.
+     - ``tb/throughput_monitor``, ``tb/egress_monitor``
+   * - The time at which a charge returns was not stated, so a test could not
+       tell whether a copy chosen soon after another must be skipped.
+     - Medium
+     - The specification says that the return lies in the background, and
+       names the cases in which a test may rely on a skip or on none.
+     - ``tb/mon_skips``, ``tb/mon_dest_stalled``
+   * - A link word of a copied event is counted by the primary's read, the
+       copy's read and the release walk, but the walk happens only when the
+       copy was still pending at the primary's dispatch, so the count is 2 or
+       3 and a test expecting either one fails at random.
+     - Low
+     - The specification allows either count.
+     - ``tb/mon_link_error``
+   * - A release walk that leaves leaked cells behind returned its charge
+       less those cells, so every leak lowered the room for copies until the
+       next drain, and a few leaks stopped monitoring.
+     - High
+     - The charge returns whole, and the leaked cells are counted apart. They
+       stay out of the shared pool until the drain.
+     - ``tb/mon_link_error``, ``admit/admit_random``
+   * - A chosen event closes in the same cycle as an idle destination is
+       free, takes the bypass, and is dispatched before its copy decision, so
+       its primary frees cells the copy has still to read.
+     - High
+     - No close of a class with a prescale takes the bypass, and neither
+       does a close in the second slot behind one. The choice is settled
+       before the primary can start.
+     - ``sched/sched_mon_random``, ``tb/mon_meet``, ``tb/mon_meet_dispatch``
+   * - "Every lossless fragment is sent exactly once" and the ID order were
+       stated for all events, which copies break by design.
+     - Medium
+     - Both rules apply to primaries, the events with the ``copy`` bit clear.
+       A copy is compared with its primary instead.
+     - ``tb/mon_prescale`` (the block checks' ``FragmentSentOnce`` and
+       ``IdOrderPerDest``)
