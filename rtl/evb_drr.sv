@@ -54,6 +54,9 @@ module evb_drr
   deficit_t [NumContenders-1:0] balance_d;
   deficit_t [NumContenders-1:0] charged;
   deficit_t [NumContenders-1:0] refilled;
+  deficit_t [NumContenders-1:0] refilled_plain;
+  deficit_t [NumContenders-1:0] refilled_wide;
+  deficit_t [NumContenders-1:0] charge_amount;
   logic [NumContenders-1:0] ready;
   logic [NumContenders-1:0] unused_q;
   logic [NumContenders-1:0] positive;
@@ -152,14 +155,16 @@ module evb_drr
   end
 
   // Build the charged and the refilled balance ahead of the refill, which picks one
+  // The refilled balance is one three-input sum for each credit, plain and doubled, so the late
+  // widening flag only selects and no adder follows another.
   always_comb begin
     for (int unsigned c = 0; c < NumContenders; c++) begin
-      if (charge_valid_i && (charge_index == contender_t'(c))) begin
-        charged[c] = balance_q[c] - deficit_t'(charge_bytes_i);
-      end else begin
-        charged[c] = balance_q[c];
-      end
-      refilled[c] = charged[c] + credit[c];
+      charge_amount[c] = (charge_valid_i && (charge_index == contender_t'(c))) ?
+          deficit_t'(charge_bytes_i) : '0;
+      charged[c] = balance_q[c] - charge_amount[c];
+      refilled_plain[c] = balance_q[c] + credit_q[c] - charge_amount[c];
+      refilled_wide[c] = balance_q[c] + (credit_q[c] <<< 1) - charge_amount[c];
+      refilled[c] = widened_q ? refilled_wide[c] : refilled_plain[c];
       if (refill && ready[c]) begin
         balance_d[c] = refilled[c];
       end else if (refill && unused_q[c] && positive[c]) begin
