@@ -13,11 +13,13 @@ module tb_evb_egress;
   localparam int unsigned LinkLead = 1;
   localparam int unsigned DescLatency = 3;
   localparam int unsigned TimeoutCycles = 4_000_000;
+  localparam int unsigned StuckCycles = 20_000;
 
   typedef struct {
     beat_t      data;
     beat_keep_t keep;
     logic       last;
+    bit         payload;
   } beat_rec_t;
 
   typedef struct {
@@ -151,7 +153,6 @@ module tb_evb_egress;
   // Idle output cycles while an event is taken and the output is ready
   int work_events;
   bit startup;
-  int startup_beats;
   int startup_idle;
   int startup_idle_max;
   int startups;
@@ -205,6 +206,25 @@ module tb_evb_egress;
     end
   endfunction
 
+  // Stop a run whose output sends no beat while events are due
+  // The cycle limit of the run lies millions of cycles away, so a hung output
+  // is caught here instead, far beyond the longest stall the tests apply.
+  initial begin
+    longint unsigned quiet_since;
+    quiet_since = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || (m_tvalid && m_tready) || events_done >= num_events) begin
+        quiet_since = cycle;
+      end else if (cycle - quiet_since > StuckCycles) begin
+        fail($sformatf("no output beat for %0d cycles, %0d of %0d events done", StuckCycles,
+                       events_done, num_events));
+        $display("TEST FAILED: %0d errors", errors);
+        $finish;
+      end
+    end
+  end
+
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
   endfunction
@@ -237,12 +257,13 @@ module tb_evb_egress;
   endfunction
 
   // Append one beat before the trailer and fold it into the CRC
-  function automatic void expect_beat(beat_t data, beat_keep_t keep, ref int unsigned crc,
-                                      ref int unsigned beats);
+  function automatic void expect_beat(beat_t data, beat_keep_t keep, bit payload,
+                                      ref int unsigned crc, ref int unsigned beats);
     beat_rec_t rec;
     rec.data = data;
     rec.keep = keep;
     rec.last = 1'b0;
+    rec.payload = payload;
     expected_beats.push_back(rec);
     crc = tb_egress_crc32(crc, data);
     beats++;
@@ -319,7 +340,7 @@ module tb_evb_egress;
     beat[95:64] = 32'(ev.bcid);
     beat[127:96] = {16'(ev.expected), 16'(ev.received)};
     beat[159:128] = {27'b0, ev.status.partial, 4'b0};
-    expect_beat(beat, '1, crc, beats);
+    expect_beat(beat, '1, 1'b0, crc, beats);
 
     for (int p = 0; p < NumPorts; p++) begin
       desc_t desc;
@@ -409,7 +430,7 @@ module tb_evb_egress;
       beat[31:0] = {FragHeaderMarker, 8'b0, 8'(p)};
       beat[63:32] = {3'b0, desc.stored_words, 3'b0, desc.length};
       beat[95:64] = {11'b0, desc.flags, 4'b0, desc.bcid};
-      expect_beat(beat, '1, crc, beats);
+      expect_beat(beat, '1, 1'b0, crc, beats);
       trunc |= desc.flags.truncated;
       mismatch |= desc.flags.bcid_mismatch;
       frag_error |= desc.flags.crc_error | desc.flags.length_error;
@@ -431,7 +452,7 @@ module tb_evb_egress;
             end
           end
         end
-        expect_beat(beat, keep, crc, beats);
+        expect_beat(beat, keep, 1'b1, crc, beats);
       end
     end
 
@@ -449,6 +470,7 @@ module tb_evb_egress;
     trailer.data[127:96] = crc;
     trailer.keep = '1;
     trailer.last = 1'b1;
+    trailer.payload = 1'b0;
     expected_beats.push_back(trailer);
 
     done_rec.handle = ev.handle;
@@ -619,8 +641,9 @@ module tb_evb_egress;
       if (taken_last_cycle) idle_takes++;
       if (event_valid && event_ready) events_taken++;
 
-      // Count idle cycles while ready with an event taken, apart from the start of an event taken
-      // by an idle egress, which waits for its first descriptor and cells
+      // Count idle cycles while ready with an event taken, apart from the start after an idle
+      // egress takes an event. The start lasts until the first payload beat, because events or
+      // fragments with no payload ahead of it cannot hide the first descriptor and cell reads.
       if (m_tready && !m_tvalid && work_events > 0) begin
         if (startup) begin
           startup_idle++;
@@ -633,19 +656,15 @@ module tb_evb_egress;
       end
       if (m_tready && work_events > 0) ready_with_work++;
       if (m_tvalid && m_tready) begin
-        if (startup) begin
-          startup_beats++;
-          if (startup_beats == 3 || m_tlast) begin
-            startup = 0;
-            if (startup_idle > startup_idle_max) startup_idle_max = startup_idle;
-          end
+        if (startup && expected_beats.size() != 0 && expected_beats[0].payload) begin
+          startup = 0;
+          if (startup_idle > startup_idle_max) startup_idle_max = startup_idle;
         end
         if (m_tlast) work_events--;
       end
       if (event_valid && event_ready) begin
         if (work_events == 0) begin
           startup = 1;
-          startup_beats = 0;
           startup_idle = 0;
           startups++;
         end
@@ -773,7 +792,6 @@ module tb_evb_egress;
     work_events = 0;
     empty_run = 0;
     startup = 0;
-    startup_beats = 0;
     startup_idle = 0;
     startup_idle_max = 0;
     startups = 0;
