@@ -1274,6 +1274,33 @@ module tb_evb_admit;
     repeat (QuietCycles) step();
   endtask
 
+  // Random traffic with the charge room open for most cycles: no BUSY levels, small events, so
+  // that many charges fit under a cap of a quarter of the buffer, and holds at a rate that leaves
+  // the shared pool far from full. The sweep above spends most cycles with no room.
+  task automatic monitor_traffic(int cycles);
+    int charges_before;
+    int returns_before;
+    $display("tb_evb_admit: monitoring traffic");
+    charges_on = 1;
+    charges_before = charge_count;
+    returns_before = return_count;
+    reinitialize();
+    random_config(0, 0);
+    cfg.xoff_cells = '0;
+    cfg.headroom_cells = '0;
+    cfg.xon_cells = '0;
+    cfg.mon_cells = cell_count_t'(NumCells / 4);
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.cls[c].frag_max_cells = frag_cells_t'($urandom_range(4, 1));
+    end
+    derive_config();
+    hold_percent = 30;
+    repeat (QuietCycles) step();
+    run_phase("monitoring traffic", cycles);
+    $display("tb_evb_admit: monitoring traffic: %0d charges, %0d returns in %0d cycles",
+             charge_count - charges_before, return_count - returns_before, cycles);
+  endtask
+
   // Directed cases of the headroom term and the leaked cells
   task automatic headroom_cases();
     longint event_1;
@@ -1509,15 +1536,15 @@ module tb_evb_admit;
         run_phase($sformatf("alpha 2^%0d style %0d", alpha, style), 1500);
         fill_check($sformatf("alpha 2^%0d style %0d", alpha, style));
         $display(
-            "tb_evb_admit: alpha 2^%0d, reserve %0d: %0d holds, %0d pool admits, %0d refusals, %0d errors",
-            alpha, style, holds, pool_admits, threshold_refusals, errors);
+            "tb_evb_admit: alpha 2^%0d, reserve %0d: %0d holds, %0d pool admits, %0d refusals, %0d charges, %0d errors",
+            alpha, style, holds, pool_admits, threshold_refusals, charge_count, errors);
       end
       threshold_boundary(alpha);
     end
 
     monitor_cases();
     headroom_cases();
-    charges_on = 1;
+    monitor_traffic(6000);
 
     // One lossless class with no reservation keeps one maximum event
     reinitialize();
