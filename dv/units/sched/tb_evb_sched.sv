@@ -344,6 +344,7 @@ module tb_evb_sched;
 
   // Drive the queued opens and closes, one open and two closes per cycle
   always @(posedge clk) begin
+    logic [NumCommitSlots-1:0] copy_wanted;
     if (rst_n) begin
       cycle <= cycle + 1;
       open_valid <= 1'b0;
@@ -373,6 +374,7 @@ module tb_evb_sched;
         opened++;
       end
 
+      copy_wanted = '0;
       for (int s = 0; s < NumCommitSlots; s++) begin
         if (close_requests.size() != 0 &&
             cycle + 1 >= events[close_requests[0].handle].open_cycle + MinCloseDelay &&
@@ -386,10 +388,12 @@ module tb_evb_sched;
           events[rec.handle].close_cycle = cycle + 1;
           events[rec.handle].rec = rec;
           model_choice(rec.handle, rec.discard);
+          copy_wanted[s] = events[rec.handle].chosen && !events[rec.handle].mon_only;
           if (rec.discard) discarded++;
           if (events[rec.handle].ooo) ooo_closed[events[rec.handle].open.cls]++;
         end
       end
+      if (copy_wanted == '1) paired_choices++;
     end
   end
 
@@ -981,8 +985,7 @@ module tb_evb_sched;
   endtask
 
   // Shares of four always-busy classes on one destination
-  task automatic drr_shares(int count);
-    int quanta[NumClasses] = '{2048, 4096, 8192, 16384};
+  task automatic drr_shares(int count, int quanta[NumClasses]);
     int queued[NumClasses];
     int issued;
     longint unsigned total;
@@ -992,7 +995,7 @@ module tb_evb_sched;
     quantum_sum = 0;
     for (int c = 0; c < NumClasses; c++) begin
       set_class(c, 0, PolicyModulo, quanta[c]);
-      quantum_sum += quanta[c];
+      quantum_sum += effective_quantum(quanta[c]);
     end
     issued = 0;
 
@@ -1029,7 +1032,7 @@ module tb_evb_sched;
       real share;
       real target;
       share  = real'(start_bytes[c]) / real'(total);
-      target = real'(quanta[c]) / real'(quantum_sum);
+      target = real'(effective_quantum(quanta[c])) / real'(quantum_sum);
       $display("tb_evb_sched: class %0d quantum %0d: %0d bytes, share %0.4f, target %0.4f", c,
                quanta[c], start_bytes[c], share, target);
       if (share < target * 0.95 || share > target * 1.05) begin
@@ -1038,6 +1041,11 @@ module tb_evb_sched;
     end
     drain("DRR shares");
   endtask
+
+  // A quantum of 0 acts as 1
+  function automatic int effective_quantum(int quantum);
+    return (quantum == 0) ? 1 : quantum;
+  endfunction
 
   // Reset in mid-traffic, then an open in the first cycle after reset
   task automatic reset_midway();
@@ -1223,7 +1231,8 @@ module tb_evb_sched;
     case (test_name)
       "o2": directed_discard_middle();
       "reset": reset_midway();
-      "drr": drr_shares(num_events);
+      "drr": drr_shares(num_events, '{2048, 4096, 8192, 16384});
+      "drr_zero": drr_shares(num_events, '{0, 1, 2, 4});
       "latency": idle_latency(num_events);
       "ahead": back_to_back_events(num_events);
       "ooo": begin
@@ -1241,6 +1250,9 @@ module tb_evb_sched;
       "mon_drr": mon_drr_share(num_events);
       "mon_random": mon_random(num_events);
       "mon_reset": mon_reset();
+      "mon_pair": mon_pair_closes(num_events);
+      "mon_meet": mon_returns_meet(num_events);
+      `include "tb_evb_sched_quantum.svh"
       "policies": begin
         // Each policy in trigger mode, then hint falling back in data mode
         cfg.dest_enable = 4'b1011;

@@ -15,12 +15,14 @@
   longint mon_total_unreached;
   longint mon_total_leaked;
   longint mon_last_return;
+  int mon_return_count;
   longint prev_room;
   logic [NumCommitSlots-1:0] prev_charge_valid;
   cell_count_t [NumCommitSlots-1:0] prev_charge_cells;
   int walk_stall_pct;
   int walk_leak_pct;
   walk_t walk_jobs[$];
+  bit walk_meet;
   bit egress_refuse[NumDests];
 
   // Reference state of the monitoring choice
@@ -43,6 +45,11 @@
   int whole_returns_expected;
   longint unsigned mon_bytes;
 
+  // Cycles in which both commit slots carry a close chosen for a copy, and in which both slots
+  // report a copy
+  int paired_choices;
+  int paired_copies;
+
   function automatic void clear_mon_fields(handle_t h);
     events[h].chosen = 0;
     events[h].mon_only = 0;
@@ -64,9 +71,11 @@
     mon_total_unreached = 0;
     mon_total_leaked = 0;
     mon_last_return = -1;
+    mon_return_count = 0;
     prev_room = 0;
     prev_charge_valid = '0;
     walk_jobs = {};
+    walk_meet = 0;
     stat_pending = {};
     copy_order = {};
     mon_only_count = 0;
@@ -79,6 +88,8 @@
     walks_done = 0;
     whole_returns_expected = 0;
     mon_bytes = 0;
+    paired_choices = 0;
+    paired_copies = 0;
     for (int c = 0; c < NumClasses; c++) begin
       mon_count[c] = 0;
       chosen_count[c] = 0;
@@ -223,6 +234,7 @@
         mon_total_returned += longint'(mon_return_cells);
         mon_total_leaked += longint'(mon_leak_cells);
         mon_last_return = longint'(mon_return_cells);
+        mon_return_count++;
         if (mon_charged < 0) fail($sformatf("returns exceed charges by %0d cells", -mon_charged));
         if (mon_leak_cells > mon_return_cells) begin
           fail($sformatf("%0d cells leaked with a return of %0d", mon_leak_cells, mon_return_cells));
@@ -232,6 +244,7 @@
       end
 
       // Judge the outcomes reported for the choices of the cycle before
+      if (mon_stat.copied == '1) paired_copies++;
       for (int s = 0; s < NumCommitSlots; s++) begin
         if (mon_stat.copied[s] || mon_stat.skip_queue[s] || mon_stat.skip_charge[s]) begin
           check_outcome(s);
@@ -292,7 +305,9 @@
     if (mon_stat.skip_queue[s]) skips_queue[c]++;
   endfunction
 
-  // Model the walker: take held jobs, check them, and finish them after a while
+  // Model the walker: take held jobs, check them, and finish them after a while. With walk_meet
+  // set, a job waits for the next copy done on an output and finishes in the cycle after it,
+  // which is when the copy's whole charge returns if its primary has not started.
   always @(posedge clk) begin
     if (rst_n) begin
       walk_done_valid <= 1'b0;
@@ -313,10 +328,15 @@
         events[release_walk.handle].walk_issued = 1;
         walks_issued++;
         job.handle = release_walk.handle;
-        job.due = cycle + $urandom_range(20, 1);
+        job.due = walk_meet ? cycle + TimeoutCycles : cycle + $urandom_range(20, 1);
         job.unreached = chance(walk_leak_pct) ?
             cell_count_t'($urandom_range(int'(cfg.cls[e.open.cls].max_event_cells), 1)) : '0;
         walk_jobs.push_back(job);
+      end
+      if (walk_meet && walk_jobs.size() != 0) begin
+        for (int d = 0; d < NumDests; d++) begin
+          if (done_valid[d] && done[d].copy) walk_jobs[0].due = cycle;
+        end
       end
       if (walk_jobs.size() != 0 && walk_jobs[0].due <= cycle) begin
         walk_t job;
@@ -383,8 +403,17 @@
   // Set up monitoring at one destination with a cap and the free shared cells
   task automatic mon_setup(int mon_dest, longint cap, longint shared, int quantum);
     // Turn off the bound order checks, which model a scheduler without copies; the checks of this
-    // testbench still cover the order and records of every primary
-    $assertoff(0, dut.u_sched_check);
+    // testbench still cover the order and records of every primary. Their results are forced
+    // rather than the checker being turned off by $assertoff, because Verilator applies $assertoff
+    // to every assertion and cover of the design, whatever scope it is given.
+    force dut.u_sched_check.order_ok = '1;
+    force dut.u_sched_check.monotonic_ok = '1;
+    force dut.u_sched_check.sent_ok = '1;
+    force dut.u_sched_check.once_ok = '1;
+    force dut.u_sched_check.fields_ok = '1;
+    force dut.u_sched_check.id_ok = '1;
+    force dut.u_sched_check.release_ok = 1'b1;
+    force dut.u_sched_check.idle_late = '0;
     $display("tb_evb_sched: bound scheduler checks off for monitoring");
     cfg.mon_dest = dest_t'(mon_dest);
     cfg.mon_cells = cell_count_t'(cap);
@@ -714,4 +743,103 @@
     end
     walk_stall_pct = 60;
     reset_midway();
+  endtask
+
+  // Two chosen closes in one cycle, both off the monitoring destination, with places and room for
+  // both: the pair is copied in one cycle, each charged its class maximum event size
+  task automatic mon_pair_closes(int count);
+    handle_t hs[$];
+    int classes[3][2] = '{'{0, 0}, '{0, 1}, '{1, 1}};
+    mon_setup(3, 30000, 30000, 8192);
+    cfg.mode = ModeTrigger;
+    cfg.dest_enable = 4'b1111;
+    set_class(0, 0, PolicyHint, 8192);
+    set_class(1, 0, PolicyHint, 8192);
+    cfg.cls[0].mon_prescale = 1;
+    cfg.cls[1].mon_prescale = 1;
+    stall_pct = 0;
+
+    // Close each pair together once both opens are in, and drain before the next pair
+    for (int i = 0; i < count; i++) begin
+      hs = {};
+      for (int k = 0; k < 2; k++) begin
+        hs.push_back(request_open_to(class_t'(classes[i%3][k]), 32 * $urandom_range(16, 1),
+                                     $urandom_range(2)));
+      end
+      wait_opens();
+      repeat (MinCloseDelay) @(posedge clk);
+      request_close(hs[0], 0);
+      request_close(hs[1], 0);
+      drain($sformatf("pair %0d", i));
+    end
+
+    // Check every pair was chosen and copied together
+    $display("tb_evb_sched: %0d pairs closed together, %0d chosen together, %0d copied together",
+             count, paired_choices, paired_copies);
+    if (paired_choices != count) begin
+      fail($sformatf("%0d pairs chosen in one cycle, expected %0d", paired_choices, count));
+    end
+    if (paired_copies != count) begin
+      fail($sformatf("%0d pairs copied in one cycle, expected %0d", paired_copies, count));
+    end
+    if (copies_made.sum() != 2 * count || skips_queue.sum() != 0 || skips_charge.sum() != 0) begin
+      fail($sformatf("%0d copies, %0d skips for the queue, %0d for the charge, expected %0d, 0, 0",
+                     copies_made.sum(), skips_queue.sum(), skips_charge.sum(), 2 * count));
+    end
+  endtask
+
+  // A whole return meeting a walk return: the walk of a kept primary finishes in the cycle in
+  // which another event's copy, done before its primary started, returns its charge
+  task automatic mon_returns_meet(int count);
+    handle_t kept[$];
+    handle_t filler[$];
+    handle_t early[$];
+    int walks_before;
+    int returns_before;
+    longint expected;
+    mon_setup(3, 30000, 30000, 8192);
+    cfg.mode = ModeTrigger;
+    cfg.dest_enable = 4'b1001;
+    set_class(1, 0, PolicyHint, 8192);
+    set_class(2, 0, PolicyHint, 8192);
+    set_class(3, 0, PolicyHint, 8192);
+    cfg.cls[1].mon_prescale = 1;
+    cfg.cls[3].mon_prescale = 1;
+    expected = longint'(cfg.cls[1].max_event_cells) + longint'(cfg.cls[3].max_event_cells);
+    stall_pct = 0;
+    walk_stall_pct = 0;
+    walk_meet = 1;
+    for (int i = 0; i < count; i++) begin
+      // Keep a primary by holding its copy back until the primary is done, then hold its walk
+      walks_before = walks_issued;
+      egress_refuse[3] = 1;
+      burst(1, 1, 0, 32 * $urandom_range(8, 1), kept);
+      while (!events[kept[0]].done) @(posedge clk);
+      egress_refuse[3] = 0;
+      while (walks_issued == walks_before) @(posedge clk);
+      repeat (4) @(posedge clk);
+
+      // Finish a copy while its primary waits behind a refused event of an unmonitored class
+      returns_before = mon_return_count;
+      egress_refuse[0] = 1;
+      burst(2, 1, 0, 64, filler);
+      burst(3, 1, 0, 32 * $urandom_range(8, 1), early);
+      while (!events[early[0]].copy_done) @(posedge clk);
+      repeat (10) @(posedge clk);
+      if (mon_return_count != returns_before + 1 || mon_last_return != expected) begin
+        fail($sformatf("meeting returns: %0d returns, the last of %0d cells, expected 1 of %0d",
+                       mon_return_count - returns_before, mon_last_return, expected));
+      end
+      if (walks_done != walks_before + 1) fail("held walk not done with the copy");
+      egress_refuse[0] = 0;
+      drain($sformatf("returns meeting %0d", i));
+      if (events[early[0]].keep) fail("primary kept after its copy was done");
+    end
+    walk_meet = 0;
+    $display("tb_evb_sched: %0d whole returns met a walk return, %0d primaries kept, %0d not kept",
+             count, kept_count, unkept_count);
+    if (kept_count != count || unkept_count != count) begin
+      fail($sformatf("%0d primaries kept and %0d not, expected %0d of each", kept_count,
+                     unkept_count, count));
+    end
   endtask
