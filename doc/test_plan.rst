@@ -819,9 +819,16 @@ Registers and BUSY
      - Hint, modulo and least-loaded, no destination enabled, modulo over
        destinations 1 and 3, and hints to disabled destinations.
    * - Output order and sharing of a destination
-     - ``tb/id_order``, ``tb/classes4``, ``sched/sched_drr_shares``
+     - ``tb/id_order``, ``tb/classes4``, ``sched/sched_drr_shares``,
+       ``sched/sched_drr_zero_quantum``
      - ID and completion order are checked by the model. The shares of
-       deficit round robin are checked in the scheduler test only.
+       deficit round robin are checked in the scheduler test only, with a
+       quantum of 0 given the share of a quantum of 1.
+   * - Monitoring choices and returns that meet in one cycle
+     - ``sched/sched_mon_pair``, ``sched/sched_mon_meet``
+     - Two chosen closes in one cycle, both copied, with their charges and
+       returns added up, and a whole return in the cycle of another event's
+       walk return, reported as one return.
 
 Cover points
 ------------
