@@ -45,6 +45,12 @@ clock on ASAP7.
   event opens out of order into one of 8 places and leaves in its place.
 - Admission with per-class reservations and a dynamic threshold on the shared
   cells, so a fragment of an admitted event never waits for space.
+- Monitoring copies: every Nth sent event of a class (`MON_PRESCALE`) is
+  also sent to a monitoring destination (`MON_DEST`) from the same cells,
+  which the primary reads without freeing while the copy is pending. Each
+  copy is charged against a cap (`MON_CELLS`) in the free shared cells, so
+  reservations and BUSY headroom are untouched, and a copy that finds no
+  queue place or no room is skipped and counted per class.
 - A header ID window in data-driven mode: a header more than `ID_WINDOW`
   ahead of the newest ID is dropped and recorded unless a header from another
   port confirms the jump, and a run starts once two ports agree.
@@ -80,9 +86,10 @@ The targets it misses and the checks that did not complete are listed in the
 known issues.
 
 Since release 1.0, main adds the header ID window against event IDs
-corrupted on a link, with its register, statistic and error record, its tests,
-proofs and protocol models. It carries no release number of its own. The
-figures below are those of main.
+corrupted on a link, and monitoring copies of prescaled events on held
+events, each with its registers, statistics, tests, proofs and protocol
+models. It carries no release number of its own. The figures below are
+those of main.
 
 ## Use
 
@@ -155,23 +162,27 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Lossless fragments dropped, reservations 0, 8,192, 16,384, 24,576 and 32,768 cells | 0 | 0 | `tb/lossless_headroom` |
 | Header rate of the ID lane, short fragments, accepts at one per 16 cycles | 1 per cycle | 1.000 per cycle | `tb/header_rate` |
 | One output, 16 events of 16 fragments of 16 KiB, output always ready, first beat to last | 32 B per beat cycle less framing (31.930) | 31.927 B per beat cycle, 12 idle cycles after the first header | `tb/egress_rate` |
-| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 125.8 B per cycle (31.3 to 31.7 per output) | `tb/egress_rate` |
+| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 126.2 B per cycle (31.4 to 31.7 per output) | `tb/egress_rate` |
+| Input `tready` duty as in `tb/throughput`, with `MON_DEST` and `MON_CELLS` set and every prescale 0 | at least 98% | 96.9% | `tb/throughput_monitor_idle` |
+| Input `tready` duty, full rate on every port, every eighth event copied, half the buffer reserved, 50,000 cycles | for information | 97.4% | `tb/throughput_monitor` |
+| Four outputs busy at once with every fourth event copied to one of them | for information | 125.3 B per cycle (31.0 to 31.6 per output) | `tb/egress_monitor` |
+| Lossless fragments dropped with copies running near BUSY, trigger-driven, reservations 0 and 16,384 cells | 0 | 0 | `tb/mon_headroom` |
 | Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.8% of lines (4,243 of 4,253), 99.5% of branches (1,092 of 1,098), 271 tests | `make coverage` |
 | Cover points | all hit | 47 of 47 in the RTL, 16 of 16 of the test plan, 42 of 42 in the checkers | `make coverage` |
 | Mutants | every one killed, proved equal or waived (at most two) | 31 killed, 3 proved equal by eqy at the full build of their units (rows 27, 28 and 30), 2 waived (rows 1 and 20), none surviving; row 37 left the table because its line was rewritten, and row 41 replaced it | `make mutants` |
-| Proofs run in CI | all pass | 14 of 14 | `make formal` |
-| Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 183 s and 6,522,187 in 188 s), the ID lane 2,745,624 states in 144 s, out-of-order opens 5,335,519 states in 163 s. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
-| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -37 ps, from a class deficit of the scheduler's deficit round robin back to itself; the worst path of the ID lane has positive slack; 919,361 cells (174,801 registers), area 1,102,679 | `make synth` |
-| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -283 ps, from an ingress port's link queue to a link-store queue; no endpoint of the ID lane is among the 20 worst, which reach -214 ps | `make synth` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +22 ps; 477,474 cells (114,229 registers), area 97,258 | `make pnr-synth` |
+| Proofs run in CI | all pass | 21 of 21 | `make formal` |
+| Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 183 s and 6,522,187 in 188 s), the ID lane 2,745,624 states in 144 s, out-of-order opens 5,335,519 states in 163 s, held events 16,603 states in under 2 s with and without reset. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
+| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -80 ps, from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit; 967,523 cells (180,598 registers), area 1,110,641 | `make synth` |
+| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -271 ps, from a queue's occupancy in the scheduler through the refill of the deficit round robin to a class deficit | `make synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +21 ps; 496,377 cells (116,214 registers), area 100,335 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
-| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +109.0 ps and +658.6 ps | `make pnr` (`pnr-check`) |
-| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +36.3 ps and +14.4 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +129.6 ps and +626.7 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +42.4 ps and +14.1 ps | `make pnr` (`pnr-check`) |
 | Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal | `make equiv-rtl` |
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
-| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 218 cycles after reset) | `make gatesim` |
+| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 217 cycles after reset) | `make gatesim` |
 
-`make pnr` took 47 minutes on 3 cores at a low priority while CI and a
+`make pnr` took 22 minutes on 3 cores at a low priority while tests and a
 full-size synthesis ran on the same machine.
 
 ## Known issues
@@ -184,9 +195,10 @@ tests are named, so they run in every `make test` but do not fail it.
 | Item | Reason |
 |---|---|
 | `tb/throughput` | Input `tready` duty 96.4% against 98%. Release 1.0 measured 97.1% with the same seed. The run now starts only once two ports agree, which shifts the random drift of the ports, and seed 29 gives 95.5% with the ID lane of either revision. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
-| `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, the outputs are idle inside events while two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Two attempts at the one-output start-up and one at the four-output case did not reach the figure. |
-| Full-build timing | `make synth` misses 600 MHz by 37 ps by the layout estimate, on the path from a class deficit of the scheduler's deficit round robin back to itself (release 1.0: 3 ps, on a path into the same deficit). Synthesis runs that differed only in the ID lane moved this figure by about 30 ps either way, with the scheduler unchanged. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -283 ps, from an ingress port's link queue into a link-store queue. The header ID window first put the ID lane's compare stage at -30 ps by the layout estimate and its decide stage at -283 ps per endpoint, into the way state. The compare now subtracts by halves with a carry select, and the decide stage takes the open set decoded a stage earlier and gives the way state a write request of its own. The compare stage is positive by the layout estimate. A synthesis outside the make targets, with a report of the way-state endpoints, put the decide stage at -52 ps per endpoint, against -7 ps for release 1.0, after two attempts. The reduced build meets the clock after routing. |
-| Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. |
+| `tb/throughput_monitor_idle` | Input `tready` duty 96.9% against 98% with `MON_DEST` and `MON_CELLS` configured and every prescale 0, on the traffic and reservation of `tb/throughput` and for its reason. The caps take no cells while nothing is copied. |
+| `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Each output now offers its head read and the read behind it, and the arbiter grants two heads in different banks or one output's pair, which raised the figure from 125.8 to 126.2 B per cycle (126.9 needed). Two attempts at the one-output start-up and two at the four-output case did not reach the figure. |
+| Full-build timing | `make synth` misses 600 MHz by 80 ps by the layout estimate, on the path from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit (release 1.0: 3 ps; 37 ps before monitoring copies, on a path into the same deficit). The monitor queue is a fifth contender in each of the four deficit round robins. Holding each deficit less one, registering the credits behind their shift and forming the refilled balances as three-input sums did not close the path: synthesis runs that differed little put the figure between -39 ps and -118 ps. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -271 ps, from a queue's occupancy through the refill of the deficit round robin to a deficit, and the next endpoints, at about -250 to -280 ps, lie in the scheduler's hold flags and record addresses. The ID lane's decide stage was put at -52 ps per endpoint in a synthesis outside the make targets, after two attempts. The reduced build meets the clock after routing. |
+| Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. For monitoring copies, the total of the cell categories of admission (`admit_totals`) ends undecided after 300 s and runs as an assertion only, and no proof joins the class credits of the outputs to the charges: the held-cell bound is checked in the top-level tests only. The hold proof assumes that the walker reports only walks it has taken, because the hold counts a walk as outstanding from its pick, a few cycles before the walker takes it. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
 | Header ID window | The window does not catch a header ID corrupted within `ID_WINDOW`, which opens an event that times out and moves the newest ID. At a run start, a first header that no other port agrees with within `ORPHAN_WAIT` (always so for a class with one expected port) sets the newest ID unchecked, so a stale or corrupted first header of such a run makes the real IDs late. A link whose event counter is off by a constant confirms its own jump when its class expects that port alone. A jump of the IDs by more than 2^30 is never followed and needs a run start. The interface specification states these cases. |
@@ -194,4 +206,4 @@ tests are named, so they run in every `make test` but do not fail it.
 | Protocol model | The out-of-order model checks two classes in two separate runs, and leaves out tombstones, the table, late fragments and liveness, as the protocol models document states. |
 | Reduced-build tests | At the reduced build `tb/header_rate` offers and checks 0.25 headers per cycle (four ports), and the input duty and output rate figures are printed for information only. One header per cycle and the figure targets are checked at the full build. |
 | Interrupt causes at the top level | `CFG_REJECT` cannot meet its clear, and no stimulus at the ports makes the block free a cell twice, so these two causes are tested against their clear in the register unit test only. |
-| Later work | The later work of the requirements is not built: monitoring copies of prescaled events, run-control partitions with their own BUSY, per-link clock domains with asynchronous ingress FIFOs, and the spy path. |
+| Later work | The rest of the later work of the requirements is not built: run-control partitions with their own BUSY, per-link clock domains with asynchronous ingress FIFOs, and the spy path. |
