@@ -773,9 +773,9 @@ grant. The link word of the same cell is requested from ``evb_frag_store`` in
 the cycle after the grant as well, and its link bank is read in the same cycle
 as the data bank. The read cell is freed three cycles after the grant, unless
 the read carries ``keep``, and the data returns, corrected, six cycles after
-it. A kept read is checked and counted for ECC like any other read. So a chain of an output issues
-its next read eight cycles after the last, and four chains give the half cell
-per cycle that a 32-byte output needs.
+it. A kept read is checked and counted for ECC like any other read. So a
+chain of an output issues its next read eight cycles after the last, and four
+chains give the half cell per cycle that a 32-byte output needs.
 
 The walker takes jobs from two queues of two entries: the discard walks of
 the event table and the release walks of held events from the scheduler. When
