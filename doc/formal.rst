@@ -362,9 +362,10 @@ go to building the model.
      - 8 cycles
      - undecided [1]_
      - over 900 s
-   * - A completion-ordered close whose destination has nothing else to send
-       or finish, with no other close in the same cycle or the two before,
-       is offered 2 cycles after the close.
+   * - A completion-ordered close of a class with no monitoring prescale,
+       whose destination has nothing else to send or finish, with no other
+       close in the same cycle or the two before, is offered 2 cycles after
+       the close.
      - ``evb_sched``, round robin cut (``sched_idle``)
      - BMC
      - 8 cycles

@@ -184,13 +184,15 @@ module evb_sched_check
   end
 
   // Find closes that meet a destination with nothing else to send. The bypass
-  // also waits for closes of the two cycles before, on any destination.
+  // also waits for closes of the two cycles before, on any destination, and
+  // never takes a close of a class with a monitoring prescale.
   always_comb begin
     idle_close_now = '0;
     for (int s = 0; s < NumCommitSlots; s++) begin
       if (closed_valid_i[s] && !closed_i[s].discard && (closed_valid_i == NumCommitSlots'(1 << s)) &&
           (recent_close_q == '0) && routed_q[closed_i[s].handle] &&
           !cfg_i.cls[cls_q[closed_i[s].handle]].id_ordered &&
+          (cfg_i.cls[cls_q[closed_i[s].handle]].mon_prescale == '0) &&
           !dest_busy[dest_q[closed_i[s].handle]]) begin
         idle_close_now[closed_i[s].handle] = 1'b1;
       end
