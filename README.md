@@ -152,7 +152,7 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
 | Unit tests and top-level tests at the full build | all pass | 269 passed, 0 failed, and the 2 listed failed as listed | `make test` |
-| Top-level tests at the reduced build under Verilator, from a random start | all pass | 67 passed, 0 failed | `make coverage` |
+| Top-level tests at the reduced build under Verilator, from a random start | all pass | 82 passed, 0 failed | `make coverage` |
 | Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 97.1% | `tb/throughput` |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
 | Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
@@ -167,8 +167,8 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Input `tready` duty, full rate on every port, every eighth event copied, half the buffer reserved, 50,000 cycles | for information | 97.4% | `tb/throughput_monitor` |
 | Four outputs busy at once with every fourth event copied to one of them | for information | 125.3 B per cycle (31.0 to 31.6 per output) | `tb/egress_monitor` |
 | Lossless fragments dropped with copies running near BUSY, trigger-driven, reservations 0 and 16,384 cells | 0 | 0 | `tb/mon_headroom` |
-| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.8% of lines (4,243 of 4,253), 99.5% of branches (1,092 of 1,098), 271 tests | `make coverage` |
-| Cover points | all hit | 47 of 47 in the RTL, 16 of 16 of the test plan, 42 of 42 in the checkers | `make coverage` |
+| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (4,917 of 4,922), 99.8% of branches (1,266 of 1,268), 312 tests | `make coverage` |
+| Cover points | all hit | 77 of 77 in the RTL, 26 of 26 of the test plan, 47 of 49 in the checkers (the two missed, a walk done with no walk outstanding and two copies made in one cycle, are reached by the cover jobs `sched_hold_cover` and `sched_monitor_cover`; the walker never sends the first, and the top-level tests do not place two monitored closes in one cycle) | `make coverage` |
 | Mutants | every one killed, proved equal or waived (at most two) | 31 killed, 3 proved equal by eqy at the full build of their units (rows 27, 28 and 30), 2 waived (rows 1 and 20), none surviving; row 37 left the table because its line was rewritten, and row 41 replaced it | `make mutants` |
 | Proofs run in CI | all pass | 21 of 21 | `make formal` |
 | Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 183 s and 6,522,187 in 188 s), the ID lane 2,745,624 states in 144 s, out-of-order opens 5,335,519 states in 163 s, held events 16,603 states in under 2 s with and without reset. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
@@ -198,7 +198,7 @@ tests are named, so they run in every `make test` but do not fail it.
 | `tb/throughput_monitor_idle` | Input `tready` duty 96.9% against 98% with `MON_DEST` and `MON_CELLS` configured and every prescale 0, on the traffic and reservation of `tb/throughput` and for its reason. The caps take no cells while nothing is copied. |
 | `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Each output now offers its head read and the read behind it, and the arbiter grants two heads in different banks or one output's pair, which raised the figure from 125.8 to 126.2 B per cycle (126.9 needed). Two attempts at the one-output start-up and two at the four-output case did not reach the figure. |
 | Full-build timing | `make synth` misses 600 MHz by 80 ps by the layout estimate, on the path from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit (release 1.0: 3 ps; 37 ps before monitoring copies, on a path into the same deficit). The monitor queue is a fifth contender in each of the four deficit round robins. Holding each deficit less one, registering the credits behind their shift and forming the refilled balances as three-input sums did not close the path: synthesis runs that differed little put the figure between -39 ps and -118 ps. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -271 ps, from a queue's occupancy through the refill of the deficit round robin to a deficit, and the next endpoints, at about -250 to -280 ps, lie in the scheduler's hold flags and record addresses. The ID lane's decide stage was put at -52 ps per endpoint in a synthesis outside the make targets, after two attempts. The reduced build meets the clock after routing. |
-| Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. For monitoring copies, the total of the cell categories of admission (`admit_totals`) ends undecided after 300 s and runs as an assertion only, and no proof joins the class credits of the outputs to the charges: the held-cell bound is checked in the top-level tests only. The hold proof assumes that the walker reports only walks it has taken, because the hold counts a walk as outstanding from its pick, a few cycles before the walker takes it. |
+| Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. For monitoring copies, the total of the cell categories of admission (`admit_totals`) ends undecided after 300 s and runs as an assertion only, and no proof joins the class credits of the outputs to the charges: the held-cell bound, and that a kept cell is freed exactly once, are checked by assertions in the top-level tests only. The hold proof assumes that the walker reports only walks it has taken, because the hold counts a walk as outstanding from its pick, a few cycles before the walker takes it. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
 | Header ID window | The window does not catch a header ID corrupted within `ID_WINDOW`, which opens an event that times out and moves the newest ID. At a run start, a first header that no other port agrees with within `ORPHAN_WAIT` (always so for a class with one expected port) sets the newest ID unchecked, so a stale or corrupted first header of such a run makes the real IDs late. A link whose event counter is off by a constant confirms its own jump when its class expects that port alone. A jump of the IDs by more than 2^30 is never followed and needs a run start. The interface specification states these cases. |
