@@ -116,10 +116,10 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision dab0e11 it passed in
-1,128 s on an 8-core machine that was running a layout at the same time, with
-554 passed and 0 failed. The lane of `lint`, `test` and `mutants` took
-1,125 s, the coverage lane 1,122 s and the lane of `elab` and `formal` 378 s.
+all targets together. From a fresh clone of revision 502ea16 it passed in
+1,765 s on an 8-core machine that was running other tests at the same time,
+with 642 passed and 0 failed. The lane of `lint`, `test` and `mutants` took
+1,761 s, the coverage lane 1,204 s and the lane of `elab` and `formal` 852 s.
 
 ### Simulators and builds
 
@@ -143,17 +143,17 @@ each job, and the chain from the block properties to the unit proofs.
 ## Measured results
 
 Each figure below was printed by the make target named beside it. Every
-figure was measured on the RTL of revision 167e3c1, the last change to the
-RTL (later commits change the mutant table, lists and documents only). Figures
+figure was measured on the RTL of revision 9ea92af, the last change to the
+RTL (later commits change tests, checkers, lists and documents only). Figures
 from the top-level testbench come from `make test`, whose tests print
 `FIGURE` lines. The synthesis and layout figures are estimates of the tools
 named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Unit tests and top-level tests at the full build | all pass | 269 passed, 0 failed, and the 2 listed failed as listed | `make test` |
+| Unit tests and top-level tests at the full build | all pass | 309 passed, 0 failed, and the 3 listed failed as listed | `make test` |
 | Top-level tests at the reduced build under Verilator, from a random start | all pass | 82 passed, 0 failed | `make coverage` |
-| Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 97.1% | `tb/throughput` |
+| Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 96.6% | `tb/throughput` |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
 | Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
 | The same, 16 empty fragments offered on all ports in one cycle | at most 24 cycles | 11 cycles | `tb/latency` |
@@ -169,7 +169,7 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Lossless fragments dropped with copies running near BUSY, trigger-driven, reservations 0 and 16,384 cells | 0 | 0 | `tb/mon_headroom` |
 | Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (4,917 of 4,922), 99.8% of branches (1,266 of 1,268), 312 tests | `make coverage` |
 | Cover points | all hit | 77 of 77 in the RTL, 26 of 26 of the test plan, 47 of 49 in the checkers (the two missed, a walk done with no walk outstanding and two copies made in one cycle, are reached by the cover jobs `sched_hold_cover` and `sched_monitor_cover`; the walker never sends the first, and the top-level tests do not place two monitored closes in one cycle) | `make coverage` |
-| Mutants | every one killed, proved equal or waived (at most two) | 31 killed, 3 proved equal by eqy at the full build of their units (rows 27, 28 and 30), 2 waived (rows 1 and 20), none surviving; row 37 left the table because its line was rewritten, and row 41 replaced it | `make mutants` |
+| Mutants | every one killed, proved equal or waived (at most two) | 42 killed, 4 proved equal by eqy at the full build of their units (rows 27, 28, 30 and 52), 2 waived (rows 1 and 20), none surviving; row 37 left the table because its line was rewritten, and row 41 replaced it | `make mutants` |
 | Proofs run in CI | all pass | 21 of 21 | `make formal` |
 | Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 183 s and 6,522,187 in 188 s), the ID lane 2,745,624 states in 144 s, out-of-order opens 5,335,519 states in 163 s, held events 16,603 states in under 2 s with and without reset. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
 | Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -80 ps, from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit; 967,523 cells (180,598 registers), area 1,110,641 | `make synth` |
@@ -194,7 +194,7 @@ tests are named, so they run in every `make test` but do not fail it.
 
 | Item | Reason |
 |---|---|
-| `tb/throughput` | Input `tready` duty 96.4% against 98%. Release 1.0 measured 97.1% with the same seed. The run now starts only once two ports agree, which shifts the random drift of the ports, and seed 29 gives 95.5% with the ID lane of either revision. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
+| `tb/throughput` | Input `tready` duty 96.6% against 98%. Release 1.0 measured 97.1% with the same seed. The run now starts only once two ports agree, which shifts the random drift of the ports, and seed 29 gives 95.5% with the ID lane of either revision. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
 | `tb/throughput_monitor_idle` | Input `tready` duty 96.9% against 98% with `MON_DEST` and `MON_CELLS` configured and every prescale 0, on the traffic and reservation of `tb/throughput` and for its reason. The caps take no cells while nothing is copied. |
 | `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Each output now offers its head read and the read behind it, and the arbiter grants two heads in different banks or one output's pair, which raised the figure from 125.8 to 126.2 B per cycle (126.9 needed). Two attempts at the one-output start-up and two at the four-output case did not reach the figure. |
 | Full-build timing | `make synth` misses 600 MHz by 80 ps by the layout estimate, on the path from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit (release 1.0: 3 ps; 37 ps before monitoring copies, on a path into the same deficit). The monitor queue is a fifth contender in each of the four deficit round robins. Holding each deficit less one, registering the credits behind their shift and forming the refilled balances as three-input sums did not close the path: synthesis runs that differed little put the figure between -39 ps and -118 ps. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -271 ps, from a queue's occupancy through the refill of the deficit round robin to a deficit, and the next endpoints, at about -250 to -280 ps, lie in the scheduler's hold flags and record addresses. The ID lane's decide stage was put at -52 ps per endpoint in a synthesis outside the make targets, after two attempts. The reduced build meets the clock after routing. |
