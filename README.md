@@ -117,9 +117,9 @@ make lint test elab coverage formal mutants
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
 all targets together. From a fresh clone of revision 502ea16 it passed in
-1,765 s on an 8-core machine that was running other tests at the same time,
-with 642 passed and 0 failed. The lane of `lint`, `test` and `mutants` took
-1,761 s, the coverage lane 1,204 s and the lane of `elab` and `formal` 852 s.
+1,765 s on an 8-core machine, with 642 passed and 0 failed. The lane of
+`lint`, `test` and `mutants` took 1,761 s, the coverage lane 1,204 s and the
+lane of `elab` and `formal` 852 s.
 
 ### Simulators and builds
 
