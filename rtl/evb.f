@@ -56,6 +56,7 @@ rtl/evb_sched.sv
 rtl/evb_pair_fifo.sv
 rtl/evb_egress_walk.sv
 rtl/evb_egress.sv
+rtl/evb_spy.sv
 rtl/evb_error_queue.sv
 rtl/evb_csr_stats.sv
 rtl/evb_csr_cfg.sv

@@ -44,8 +44,18 @@ module evb_admit
     input  cell_count_t [NumCommitSlots-1:0] mon_charge_cells_i,
     input  logic                             mon_return_valid_i,
     input  cell_count_t                      mon_return_cells_i,
-    input  cell_count_t                      mon_leak_cells_i,
     output cell_count_t                      mon_charged_o,
+
+    // Spy charge and its return
+    output cell_count_t spy_room_o,
+    input  logic        spy_charge_valid_i,
+    input  cell_count_t spy_charge_cells_i,
+    input  logic        spy_return_valid_i,
+    input  cell_count_t spy_return_cells_i,
+    output cell_count_t spy_charged_o,
+
+    // Cells a release walk could not reach, with its returns
+    input cell_count_t hold_leak_cells_i,
 
     // Class credits of fragments read with the keep bit
     input logic          [NumDests-1:0] credit_valid_i,

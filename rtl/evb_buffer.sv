@@ -30,6 +30,15 @@ module evb_buffer
     output logic         [NumDests-1:0][NumReadSlots-1:0] rd_return_valid_o,
     output cell_return_t [NumDests-1:0][NumReadSlots-1:0] rd_return_o,
 
+    // Cell reads of the spy, one at a time at the lowest priority
+    input  logic         spy_rd_valid_i,
+    input  cell_read_t   spy_rd_i,
+    output logic         spy_rd_ready_o,
+    output logic         spy_link_valid_o,
+    output cell_link_t   spy_link_o,
+    output logic         spy_return_valid_o,
+    output cell_return_t spy_return_o,
+
     // Link reads alongside
     output logic       [NumReadSlots-1:0] link_rd_valid_o,
     output cell_addr_t [NumReadSlots-1:0] link_rd_cell_o,

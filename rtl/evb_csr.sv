@@ -47,6 +47,7 @@ module evb_csr
     input cell_count_t                     free_cells_i,
     input cam_count_t                      cam_used_i,
     input cell_count_t                     mon_charged_i,
+    input cell_count_t                     spy_charged_i,
     input logic                            busy_i,
     input busy_mask_t                      busy_cause_i,
     input stat_t       [NumBusyCauses-1:0] busy_time_i,
@@ -63,7 +64,20 @@ module evb_csr
     // Error records
     input  logic       [NumErrorSlots-1:0] err_valid_i,
     input  error_rec_t [NumErrorSlots-1:0] err_i,
-    output logic                           error_queue_full_o
+    output logic                           error_queue_full_o,
+
+    // Spy control, state and register reads
+    output spy_ctrl_t   spy_ctrl_o,
+    input  logic        spy_armed_i,
+    input  logic        spy_frozen_i,
+    input  logic        spy_freeze_i,
+    input  logic        spy_miss_i,
+    input  event_rec_t  spy_record_i,
+    input  spy_flags_t  spy_flags_i,
+    output logic        spy_req_valid_o,
+    output spy_req_t    spy_req_o,
+    input  logic        spy_rsp_valid_i,
+    input  spy_rsp_t    spy_rsp_i
 );
 
   localparam int unsigned PortStats = 4;

@@ -22,6 +22,14 @@ module evb_frag_store
     output logic    [NumDests-1:0] desc_return_valid_o,
     output desc_t   [NumDests-1:0] desc_return_o,
 
+    // Descriptor reads of the spy
+    input  logic    spy_desc_rd_valid_i,
+    input  port_t   spy_desc_rd_port_i,
+    input  handle_t spy_desc_rd_handle_i,
+    output logic    spy_desc_rd_ready_o,
+    output logic    spy_desc_return_valid_o,
+    output desc_t   spy_desc_return_o,
+
     // Link writes from the ports
     input  port_mask_t                 link_wr_valid_i,
     input  link_write_t [NumPorts-1:0] link_wr_i,

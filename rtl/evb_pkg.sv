@@ -89,6 +89,10 @@ package evb_pkg;
   localparam int unsigned MonQueueDepth = (NumHandles >= 512) ? 16 :
       ((NumHandles / 32 > 2) ? NumHandles / 32 : 2);
   localparam int unsigned PrescaleW = 16;
+  localparam int unsigned SpyWordW = 12;
+  localparam int unsigned SpySelectW = 4;
+  localparam int unsigned SpyWaitLimit = 1024;
+  localparam int unsigned SpyGuardCycles = 4;
 
   // Basic types
   typedef logic [PortW-1:0] port_t;
@@ -450,6 +454,48 @@ package evb_pkg;
     class_t [NumCommitSlots-1:0] cls;
   } mon_stat_t;
 
+  // Spy arming; the match compares the ID, or the class or destination in the low bits
+  typedef enum logic [1:0] {
+    SpyMatchId    = 2'd0,
+    SpyMatchClass = 2'd1,
+    SpyMatchDest  = 2'd2,
+    SpyMatchNone  = 2'd3
+  } spy_mode_e;
+
+  // Spy control from the registers; arm, disarm and unfreeze are one-cycle pulses
+  typedef struct packed {
+    logic      arm;
+    logic      disarm;
+    logic      unfreeze;
+    spy_mode_e mode;
+    event_id_t match;
+  } spy_ctrl_t;
+
+  // Spy register reads
+  typedef enum logic [1:0] {
+    SpyOpLength = 2'd0,
+    SpyOpInfo   = 2'd1,
+    SpyOpData   = 2'd2
+  } spy_op_e;
+
+  typedef struct packed {
+    spy_op_e               op;
+    logic [SpySelectW-1:0] port;
+    logic [SpyWordW-1:0]   word;
+  } spy_req_t;
+
+  typedef struct packed {
+    word_t data;
+    logic  error;
+  } spy_rsp_t;
+
+  // Sticky results of the spy's reads since the last freeze
+  typedef struct packed {
+    logic timeout;
+    logic link_error;
+    logic data_error;
+  } spy_flags_t;
+
   // Configuration of one class
   typedef struct packed {
     logic         lossless;
@@ -487,6 +533,7 @@ package evb_pkg;
     dest_t                       mon_dest;
     cell_count_t                 mon_cells;
     logic [15:0]                 mon_quantum;
+    cell_count_t                 spy_cells;
     class_cfg_t [NumClasses-1:0] cls;
     // Derived at load
     logic [2:0]                  num_dests;
@@ -507,6 +554,18 @@ package evb_pkg;
   localparam logic [ApbAddrW-1:0] RegErrPop = 12'h028;
   localparam logic [ApbAddrW-1:0] RegErrHead = 12'h030;
   localparam logic [ApbAddrW-1:0] RegMonCharged = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegSpyCtrl = 12'h080;
+  localparam logic [ApbAddrW-1:0] RegSpyMatch = 12'h084;
+  localparam logic [ApbAddrW-1:0] RegSpyStatus = 12'h088;
+  localparam logic [ApbAddrW-1:0] RegSpyCharged = 12'h08C;
+  localparam logic [ApbAddrW-1:0] RegSpyEventId = 12'h090;
+  localparam logic [ApbAddrW-1:0] RegSpyEventInfo = 12'h094;
+  localparam logic [ApbAddrW-1:0] RegSpyPorts = 12'h098;
+  localparam logic [ApbAddrW-1:0] RegSpySelect = 12'h09C;
+  localparam logic [ApbAddrW-1:0] RegSpyFragLen = 12'h0A0;
+  localparam logic [ApbAddrW-1:0] RegSpyFragInfo = 12'h0A4;
+  localparam logic [ApbAddrW-1:0] RegSpyWord = 12'h0A8;
+  localparam logic [ApbAddrW-1:0] RegSpyData = 12'h0AC;
   localparam logic [ApbAddrW-1:0] RegPortEnable = 12'h100;
   localparam logic [ApbAddrW-1:0] RegMode = 12'h104;
   localparam logic [ApbAddrW-1:0] RegDestEnable = 12'h108;
@@ -523,6 +582,7 @@ package evb_pkg;
   localparam logic [ApbAddrW-1:0] RegMonDest = 12'h134;
   localparam logic [ApbAddrW-1:0] RegMonCells = 12'h138;
   localparam logic [ApbAddrW-1:0] RegMonQuantum = 12'h13C;
+  localparam logic [ApbAddrW-1:0] RegSpyCells = 12'h140;
   localparam logic [ApbAddrW-1:0] RegClassBase = 12'h200;
   localparam int unsigned ClassStride = 'h20;
   localparam logic [ApbAddrW-1:0] ClassCtrl = 12'h000;
@@ -548,13 +608,26 @@ package evb_pkg;
   localparam int unsigned CtrlBusyForce = 1;
   localparam int unsigned CtrlStatsClear = 2;
 
+  // SPY_CTRL bits
+  localparam int unsigned SpyCtrlArm = 0;
+  localparam int unsigned SpyCtrlDisarm = 1;
+  localparam int unsigned SpyCtrlRelease = 2;
+  localparam int unsigned SpyCtrlModeLow = 4;
+
+  // SPY_STATUS bits
+  localparam int unsigned SpyStatusArmed = 0;
+  localparam int unsigned SpyStatusFrozen = 1;
+  localparam int unsigned SpyStatusDataError = 2;
+  localparam int unsigned SpyStatusLinkError = 3;
+  localparam int unsigned SpyStatusTimeout = 4;
+
   // STATUS bits
   localparam int unsigned StatusDrained = 0;
   localparam int unsigned StatusCfgInvalid = 1;
   localparam int unsigned StatusBusy = 2;
 
   // Interrupt causes
-  localparam int unsigned NumIrqCauses = 7;
+  localparam int unsigned NumIrqCauses = 8;
   localparam int unsigned IrqCfgReject = 0;
   localparam int unsigned IrqEccUncorrectable = 1;
   localparam int unsigned IrqDoubleFree = 2;
@@ -562,6 +635,7 @@ package evb_pkg;
   localparam int unsigned IrqErrRecord = 4;
   localparam int unsigned IrqErrRecordLost = 5;
   localparam int unsigned IrqEccCorrected = 6;
+  localparam int unsigned IrqSpyFrozen = 7;
 
   // Reset values of the shadowed registers
   localparam int unsigned FragMaxCellsReset =
@@ -581,6 +655,7 @@ package evb_pkg;
   localparam int unsigned IdWindowMax = 1 << 29;
   localparam int unsigned MonCellsReset = NumCells / 8;
   localparam int unsigned MonQuantumReset = 16384;
+  localparam int unsigned SpyCellsReset = NumCells / 8;
 
   // Serial-number compare on event IDs: a is newer than b
   function automatic logic id_newer(event_id_t a, event_id_t b);

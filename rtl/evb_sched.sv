@@ -43,8 +43,23 @@ module evb_sched
     output cell_count_t [NumCommitSlots-1:0] mon_charge_cells_o,
     output logic                             mon_return_valid_o,
     output cell_count_t                      mon_return_cells_o,
-    output cell_count_t                      mon_leak_cells_o,
     output mon_stat_t                        mon_stat_o,
+
+    // Spy arming, match, charge and release
+    input  spy_ctrl_t   spy_ctrl_i,
+    input  cell_count_t spy_room_i,
+    output logic        spy_charge_valid_o,
+    output cell_count_t spy_charge_cells_o,
+    output logic        spy_return_valid_o,
+    output cell_count_t spy_return_cells_o,
+    output logic        spy_freeze_valid_o,
+    output event_rec_t  spy_freeze_o,
+    output logic        spy_miss_o,
+    output logic        spy_armed_o,
+    output logic        spy_frozen_o,
+
+    // Cells a release walk could not reach, with its returns
+    output cell_count_t hold_leak_cells_o,
 
     // Release walks of held events
     output logic       release_walk_valid_o,

@@ -159,7 +159,7 @@ module evb_top
   cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
   logic mon_return_valid;
   cell_count_t mon_return_cells;
-  cell_count_t mon_leak_cells;
+  cell_count_t hold_leak_cells;
   cell_count_t mon_charged;
   mon_stat_t mon_stat;
   logic [NumDests-1:0] credit_valid;
@@ -189,6 +189,39 @@ module evb_top
   cell_return_t [NumDests-1:0][NumReadSlots-1:0] rd_return;
   logic [NumDests-1:0] egress_idle;
   egress_stat_t [NumDests-1:0] egress_stat;
+
+  // Spy
+  spy_ctrl_t spy_ctrl;
+  cell_count_t spy_room;
+  logic spy_charge_valid;
+  cell_count_t spy_charge_cells;
+  logic spy_return_valid;
+  cell_count_t spy_return_cells;
+  cell_count_t spy_charged;
+  logic spy_freeze_valid;
+  event_rec_t spy_freeze;
+  logic spy_miss;
+  logic spy_armed;
+  logic spy_frozen;
+  event_rec_t spy_record;
+  spy_flags_t spy_flags;
+  logic spy_req_valid;
+  spy_req_t spy_req;
+  logic spy_rsp_valid;
+  spy_rsp_t spy_rsp;
+  logic spy_desc_rd_valid;
+  port_t spy_desc_rd_port;
+  handle_t spy_desc_rd_handle;
+  logic spy_desc_rd_ready;
+  logic spy_desc_return_valid;
+  desc_t spy_desc_return;
+  logic spy_rd_valid;
+  cell_read_t spy_rd;
+  logic spy_rd_ready;
+  logic spy_link_valid;
+  cell_link_t spy_link;
+  logic spy_return_valid_cell;
+  cell_return_t spy_return_cell;
 
   // BUSY and status
   logic busy;
@@ -325,66 +358,79 @@ module evb_top
 
   // Cell buffer
   evb_buffer u_buffer (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .wr_valid_i       (cell_valid),
-      .wr_data_i        (cell_data),
-      .wr_ready_o       (cell_ready),
-      .wr_addr_valid_o  (cell_addr_valid),
-      .wr_addr_o        (cell_addr),
-      .alloc_avail_i    (alloc_avail),
-      .alloc_row_i      (alloc_row),
-      .alloc_bank_free_i(alloc_bank_free),
-      .alloc_take_o     (alloc_take),
-      .rd_valid_i       (rd_valid),
-      .rd_i             (rd),
-      .rd_ready_o       (rd_ready),
-      .rd_link_valid_o  (rd_link_valid),
-      .rd_link_o        (rd_link),
-      .rd_return_valid_o(rd_return_valid),
-      .rd_return_o      (rd_return),
-      .link_rd_valid_o  (link_rd_valid),
-      .link_rd_cell_o   (link_rd_cell),
-      .link_rd_i        (link_rd),
-      .link_block_i     (link_block),
-      .free_valid_o     (buffer_free_valid),
-      .free_o           (buffer_free),
-      .ecc_stat_o       (buffer_ecc)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .wr_valid_i        (cell_valid),
+      .wr_data_i         (cell_data),
+      .wr_ready_o        (cell_ready),
+      .wr_addr_valid_o   (cell_addr_valid),
+      .wr_addr_o         (cell_addr),
+      .alloc_avail_i     (alloc_avail),
+      .alloc_row_i       (alloc_row),
+      .alloc_bank_free_i (alloc_bank_free),
+      .alloc_take_o      (alloc_take),
+      .rd_valid_i        (rd_valid),
+      .rd_i              (rd),
+      .rd_ready_o        (rd_ready),
+      .rd_link_valid_o   (rd_link_valid),
+      .rd_link_o         (rd_link),
+      .rd_return_valid_o (rd_return_valid),
+      .rd_return_o       (rd_return),
+      .spy_rd_valid_i    (spy_rd_valid),
+      .spy_rd_i          (spy_rd),
+      .spy_rd_ready_o    (spy_rd_ready),
+      .spy_link_valid_o  (spy_link_valid),
+      .spy_link_o        (spy_link),
+      .spy_return_valid_o(spy_return_valid_cell),
+      .spy_return_o      (spy_return_cell),
+      .link_rd_valid_o   (link_rd_valid),
+      .link_rd_cell_o    (link_rd_cell),
+      .link_rd_i         (link_rd),
+      .link_block_i      (link_block),
+      .free_valid_o      (buffer_free_valid),
+      .free_o            (buffer_free),
+      .ecc_stat_o        (buffer_ecc)
   );
 
   // Descriptors, links and the discard walker
   evb_frag_store u_frag_store (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .desc_wr_valid_i    (desc_valid),
-      .desc_wr_handle_i   (desc_handle),
-      .desc_wr_i          (desc),
-      .desc_wr_ready_o    (desc_ready),
-      .desc_rd_valid_i    (desc_rd_valid),
-      .desc_rd_port_i     (desc_rd_port),
-      .desc_rd_handle_i   (desc_rd_handle),
-      .desc_rd_ready_o    (desc_rd_ready),
-      .desc_return_valid_o(desc_return_valid),
-      .desc_return_o      (desc_return),
-      .link_wr_valid_i    (link_valid),
-      .link_wr_i          (link),
-      .link_wr_ready_o    (link_ready),
-      .link_rd_valid_i    (link_rd_valid),
-      .link_rd_cell_i     (link_rd_cell),
-      .link_rd_o          (link_rd),
-      .link_block_o       (link_block),
-      .walk_valid_i       (walk_valid),
-      .walk_i             (walk),
-      .walk_ready_o       (walk_ready),
-      .release_walk_valid_i(release_walk_valid),
-      .release_walk_i     (release_walk),
-      .release_walk_ready_o(release_walk_ready),
-      .walk_done_valid_o  (walk_done_valid),
-      .walk_done_o        (walk_done),
-      .free_valid_o       (walker_free_valid),
-      .free_o             (walker_free),
-      .idle_o             (walker_idle),
-      .ecc_stat_o         (link_ecc)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_n),
+      .desc_wr_valid_i        (desc_valid),
+      .desc_wr_handle_i       (desc_handle),
+      .desc_wr_i              (desc),
+      .desc_wr_ready_o        (desc_ready),
+      .desc_rd_valid_i        (desc_rd_valid),
+      .desc_rd_port_i         (desc_rd_port),
+      .desc_rd_handle_i       (desc_rd_handle),
+      .desc_rd_ready_o        (desc_rd_ready),
+      .desc_return_valid_o    (desc_return_valid),
+      .desc_return_o          (desc_return),
+      .spy_desc_rd_valid_i    (spy_desc_rd_valid),
+      .spy_desc_rd_port_i     (spy_desc_rd_port),
+      .spy_desc_rd_handle_i   (spy_desc_rd_handle),
+      .spy_desc_rd_ready_o    (spy_desc_rd_ready),
+      .spy_desc_return_valid_o(spy_desc_return_valid),
+      .spy_desc_return_o      (spy_desc_return),
+      .link_wr_valid_i        (link_valid),
+      .link_wr_i              (link),
+      .link_wr_ready_o        (link_ready),
+      .link_rd_valid_i        (link_rd_valid),
+      .link_rd_cell_i         (link_rd_cell),
+      .link_rd_o              (link_rd),
+      .link_block_o           (link_block),
+      .walk_valid_i           (walk_valid),
+      .walk_i                 (walk),
+      .walk_ready_o           (walk_ready),
+      .release_walk_valid_i   (release_walk_valid),
+      .release_walk_i         (release_walk),
+      .release_walk_ready_o   (release_walk_ready),
+      .walk_done_valid_o      (walk_done_valid),
+      .walk_done_o            (walk_done),
+      .free_valid_o           (walker_free_valid),
+      .free_o                 (walker_free),
+      .idle_o                 (walker_idle),
+      .ecc_stat_o             (link_ecc)
   );
 
   // Event table
@@ -474,8 +520,14 @@ module evb_top
       .mon_charge_cells_i   (mon_charge_cells),
       .mon_return_valid_i   (mon_return_valid),
       .mon_return_cells_i   (mon_return_cells),
-      .mon_leak_cells_i     (mon_leak_cells),
       .mon_charged_o        (mon_charged),
+      .spy_room_o           (spy_room),
+      .spy_charge_valid_i   (spy_charge_valid),
+      .spy_charge_cells_i   (spy_charge_cells),
+      .spy_return_valid_i   (spy_return_valid),
+      .spy_return_cells_i   (spy_return_cells),
+      .spy_charged_o        (spy_charged),
+      .hold_leak_cells_i    (hold_leak_cells),
       .credit_valid_i       (credit_valid),
       .credit_i             (credit),
       .allocated_cells_i    (allocated_cells),
@@ -502,35 +554,46 @@ module evb_top
 
   // Scheduler
   evb_sched u_sched (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .run_start_i     (run_start),
-      .open_valid_i    (open_valid),
-      .open_i          (open),
-      .closed_valid_i  (closed_valid),
-      .closed_i        (closed),
-      .event_valid_o   (event_valid),
-      .event_o         (event_rec),
-      .event_ready_i   (event_ready),
-      .done_valid_i    (done_valid),
-      .done_i          (done),
-      .release_valid_o (sched_release_valid),
-      .release_handle_o(sched_release_handle),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .run_start_i         (run_start),
+      .open_valid_i        (open_valid),
+      .open_i              (open),
+      .closed_valid_i      (closed_valid),
+      .closed_i            (closed),
+      .event_valid_o       (event_valid),
+      .event_o             (event_rec),
+      .event_ready_i       (event_ready),
+      .done_valid_i        (done_valid),
+      .done_i              (done),
+      .release_valid_o     (sched_release_valid),
+      .release_handle_o    (sched_release_handle),
       .out_of_order_freed_o(out_of_order_freed),
-      .mon_room_i      (mon_room),
-      .mon_charge_valid_o(mon_charge_valid),
-      .mon_charge_cells_o(mon_charge_cells),
-      .mon_return_valid_o(mon_return_valid),
-      .mon_return_cells_o(mon_return_cells),
-      .mon_leak_cells_o  (mon_leak_cells),
-      .mon_stat_o      (mon_stat),
+      .mon_room_i          (mon_room),
+      .mon_charge_valid_o  (mon_charge_valid),
+      .mon_charge_cells_o  (mon_charge_cells),
+      .mon_return_valid_o  (mon_return_valid),
+      .mon_return_cells_o  (mon_return_cells),
+      .mon_stat_o          (mon_stat),
+      .spy_ctrl_i          (spy_ctrl),
+      .spy_room_i          (spy_room),
+      .spy_charge_valid_o  (spy_charge_valid),
+      .spy_charge_cells_o  (spy_charge_cells),
+      .spy_return_valid_o  (spy_return_valid),
+      .spy_return_cells_o  (spy_return_cells),
+      .spy_freeze_valid_o  (spy_freeze_valid),
+      .spy_freeze_o        (spy_freeze),
+      .spy_miss_o          (spy_miss),
+      .spy_armed_o         (spy_armed),
+      .spy_frozen_o        (spy_frozen),
+      .hold_leak_cells_o   (hold_leak_cells),
       .release_walk_valid_o(release_walk_valid),
-      .release_walk_o  (release_walk),
+      .release_walk_o      (release_walk),
       .release_walk_ready_i(release_walk_ready),
-      .walk_done_valid_i(walk_done_valid && walk_done.held),
-      .walk_done_i     (walk_done),
-      .idle_o          (sched_idle)
+      .walk_done_valid_i   (walk_done_valid && walk_done.held),
+      .walk_done_i         (walk_done),
+      .idle_o              (sched_idle)
   );
 
   // Event outputs
@@ -605,6 +668,7 @@ module evb_top
       .free_cells_i      (free_cells),
       .cam_used_i        (cam_used),
       .mon_charged_i     (mon_charged),
+      .spy_charged_i     (spy_charged),
       .busy_i            (busy_o),
       .busy_cause_i      (busy_cause_o),
       .busy_time_i       (busy_time),
@@ -617,7 +681,46 @@ module evb_top
       .mon_stat_i        (mon_stat),
       .err_valid_i       (err_valid),
       .err_i             (err),
-      .error_queue_full_o(error_queue_full)
+      .error_queue_full_o(error_queue_full),
+      .spy_ctrl_o        (spy_ctrl),
+      .spy_armed_i       (spy_armed),
+      .spy_frozen_i      (spy_frozen),
+      .spy_freeze_i      (spy_freeze_valid),
+      .spy_miss_i        (spy_miss),
+      .spy_record_i      (spy_record),
+      .spy_flags_i       (spy_flags),
+      .spy_req_valid_o   (spy_req_valid),
+      .spy_req_o         (spy_req),
+      .spy_rsp_valid_i   (spy_rsp_valid),
+      .spy_rsp_i         (spy_rsp)
+  );
+
+  // Spy reader
+  evb_spy u_spy (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .freeze_valid_i     (spy_freeze_valid),
+      .freeze_i           (spy_freeze),
+      .frozen_i           (spy_frozen),
+      .req_valid_i        (spy_req_valid),
+      .req_i              (spy_req),
+      .rsp_valid_o        (spy_rsp_valid),
+      .rsp_o              (spy_rsp),
+      .record_o           (spy_record),
+      .flags_o            (spy_flags),
+      .desc_rd_valid_o    (spy_desc_rd_valid),
+      .desc_rd_port_o     (spy_desc_rd_port),
+      .desc_rd_handle_o   (spy_desc_rd_handle),
+      .desc_rd_ready_i    (spy_desc_rd_ready),
+      .desc_return_valid_i(spy_desc_return_valid),
+      .desc_return_i      (spy_desc_return),
+      .rd_valid_o         (spy_rd_valid),
+      .rd_o               (spy_rd),
+      .rd_ready_i         (spy_rd_ready),
+      .rd_link_valid_i    (spy_link_valid),
+      .rd_link_i          (spy_link),
+      .rd_return_valid_i  (spy_return_valid_cell),
+      .rd_return_i        (spy_return_cell)
   );
 
   // BUSY comes straight from its register, which the reset sets
