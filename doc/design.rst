@@ -797,6 +797,100 @@ bank choice by a few gates. Queue lookups use the row registered a cycle
 after the read, so no compare with the queue entries falls in the cycle of
 the read.
 
+Spy path
+~~~~~~~~
+
+The spy is the second holder of held events. Its pieces are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Job
+   * - ``evb_sched_spy``
+     - Arming, the match as a primary's record is read for dispatch, the
+       charge and the miss count.
+   * - ``evb_sched_hold``
+     - The frozen handle beside the monitor's holder flags, the release, the
+       release walk once the primary and every holder are done, and the
+       charge returns of both holders.
+   * - ``evb_admit_room``
+     - The spy's cap term and room beside the monitor's, from the same
+       pool and headroom terms.
+   * - ``evb_spy``
+     - The frozen record, the descriptor of the selected port, the four
+       chain places, the last cell read, the spy's cell reads and the wait
+       limit.
+   * - ``evb_buffer``
+     - The spy's reads as a fifth reader in the read arbiter, with the
+       starvation guard, and their returns.
+   * - ``evb_frag_store``
+     - A sixth reader of the descriptor banks for the spy.
+   * - ``evb_csr``
+     - The spy's registers, the wait states of its reads and ``SPY_MISSES``.
+
+The match needs the event ID, which the dispatch reads from the record
+memory in the cycle after the take, so the spy matches in that read cycle
+and not in the take cycle where the monitor's keep bit is read. The record
+is offered to its output in the read cycle, and the spy's match is ORed
+into its ``keep`` bit there, before the output can issue a read. The match
+compares the ID, class or destination of the read record with the arming
+registers, and the class maximum event size of the record's class with
+``spy_room_i``, both from registers in parallel. A match that fits raises
+``spy_charge_valid_o`` with the size and the freeze to the hold and to
+``evb_spy``. A match that does not fit raises ``spy_miss_o`` and leaves the
+spy armed. A primary kept only for the spy is therefore marked kept one
+cycle later than one kept for a copy, which changes nothing for the copy's
+done: a copy done judged before the spy's match returns its charge whole,
+and the primary is kept for the spy alone.
+
+The hold keeps one frozen handle in a register, not a flag per handle,
+since the spy holds one event at a time. A kept primary owes its release
+walk in the cycle in which the last of three things happens: its done, the
+copy done if the copy was still pending at the take, and the release write
+if the spy froze it. Any two or all three may happen in one cycle. The walk
+done returns the monitor's charge if the copy's charge was kept for the
+walk, and the spy's charge if the handle is the one it froze, with the
+walk's unreached cells reported once.
+
+The spy's room is the smaller of ``SPY_CELLS`` less ``SPY_CHARGED`` and the
+monitor's pool and headroom terms less two of the largest class maximum
+events, reduced like the monitor's room by the debits since. A match and up
+to two copies can be charged in one cycle, each on a room that did not see
+the others. The two events kept out of the spy's room cover the copies, and
+the monitor's room of the next cycle takes out the spy's charge as it takes
+out its own, from a sum built for each set of valid bits.
+
+``evb_spy`` answers one request of the registers at a time. A request names
+the operation (descriptor length, descriptor information, or data word), the
+selected port and the word. The descriptor of the selected port is fetched
+once per freeze and port through the sixth descriptor reader, and is kept
+with the port number. A data word lies in cell ``k`` = word / 16, on chain
+``k mod 4`` at depth ``k / 4``. Each chain keeps the address and depth of
+the next cell the spy has not read. A target at or after that depth is
+reached by reading forward. A target behind it starts from the chain's head
+in the descriptor. Each read returns its link a cycle ahead of the data, and
+the next read of the walk issues in the cycle after the link. The last cell
+read is kept whole with its fragment and index, so the other 15 words of a
+cell need no read. The read of the last cell of a chain carries
+``chain_end``, so its link word is neither used nor checked. Every spy read
+carries ``keep`` and never frees.
+
+The spy's read offers one cell to the read arbiter. It takes a slot that the
+outputs leave free, in a bank other than the other slot's. Once it has
+waited four cycles the guard raises its priority: in the next cycle the
+outputs may take one slot only and not the spy's bank, and the spy takes the
+other, unless a link write blocks its bank. Its reads then return through
+the same six-cycle pipeline, tagged as the spy's, and are checked and
+counted for ECC with the others.
+
+The wait limit runs in ``evb_spy`` from the cycle the register access starts.
+A request that reaches it is answered with an error, the chain places are
+reset to the heads, and a read still in flight is dropped when it returns.
+The registers hold ``pready_o`` low in the access phase of a spy read until
+``evb_spy`` answers.
+
 Memories
 --------
 

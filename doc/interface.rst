@@ -918,6 +918,154 @@ drains, where they are counted in ``LEAKED_CELLS`` and recovered. Their
 charge returns to ``MON_CHARGED`` as usual, so a leak does not stop later
 copies, but the leaked cells stay out of the shared pool until the drain.
 
+Spy
+---
+
+The spy freezes one event so that you can read it through the registers. The
+event is still sent to its destination as usual, but its cells are not freed
+until you release it, so you can read its record, the descriptor of each of
+its fragments and every payload word while it stays frozen.
+
+Arming and the match
+~~~~~~~~~~~~~~~~~~~~
+
+You arm the spy by writing ``SPY_MATCH`` and then ``SPY_CTRL`` with ``ARM``
+set and a ``MODE``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - ``MODE``
+     - The spy matches
+   * - 0
+     - the event whose ID equals ``SPY_MATCH``.
+   * - 1
+     - the next event of the class in ``SPY_MATCH`` bits 1:0.
+   * - 2
+     - the next event whose destination is ``SPY_MATCH`` bits 1:0.
+   * - 3
+     - nothing. The spy stays armed until you disarm it.
+
+The match is made as the primary of an event is passed to its output (the
+dispatch, see `Sending`_), against ``MODE`` and ``SPY_MATCH`` as they are in
+that cycle. So an event that closed before you armed the spy and still waits
+in its queue, for example behind a stalled destination, is caught. A copy
+never matches, and a discarded event is never passed to an output, so it
+never matches either. The destination of mode 2 is the event's own
+destination, also for an event whose destination is ``MON_DEST``.
+
+An armed spy that holds no frozen event takes the first matching event, if
+its charge fits (see `Spy charge`_). The event is then frozen: ``ARMED``
+clears, ``FROZEN`` sets, the ``SPY_FROZEN`` interrupt cause is raised, the
+record registers take the event's record, and the error bits of
+``SPY_STATUS`` clear. If the charge does not fit, the event is sent without a
+freeze, ``SPY_MISSES`` counts it, and the spy stays armed for the next
+matching event. While an event is frozen the spy matches nothing, even when
+armed, and counts no miss. A write with ``DISARM`` set disarms the spy at any
+time without touching a frozen event.
+
+The record registers keep the last frozen event's record after its release,
+until the next freeze. Reset clears them.
+
+Reading a frozen event
+~~~~~~~~~~~~~~~~~~~~~~
+
+``SPY_SELECT`` names a port. While an event is frozen, ``SPY_FRAG_LEN`` and
+``SPY_FRAG_INFO`` give the descriptor of that port's fragment of the event,
+and ``SPY_DATA`` gives payload word ``SPY_WORD`` of that fragment. Words are
+numbered from 0 as they are sent in the payload beats of the event (see
+`Event output`_). A read of ``SPY_DATA`` that ends without an error adds one
+to ``SPY_WORD``, so a fragment can be read in order without writing
+``SPY_WORD`` again. A port that is not in the event's received mask has no
+fragment: its descriptor registers read zero without an error, and a read of
+its ``SPY_DATA`` ends with an error.
+
+A read of ``SPY_FRAG_LEN``, ``SPY_FRAG_INFO`` or ``SPY_DATA`` can take wait
+states: ``pready_o`` stays low in the access phase until the word is known.
+No other access takes a wait state. The spy reads the buffer with the
+lowest priority, behind the four outputs, but a spy read that has waited
+four cycles for a read slot takes the next one, so busy outputs cannot hold
+it back for long. The spy keeps its place in each of the fragment's four
+chains (cell ``k`` of a fragment is on chain ``k mod 4``), so a read that
+moves forward in a fragment reads only the cells between, and words of the
+cell read last are answered without a cell read. A read behind the place
+of its chain starts again from the head of that chain, which for the last
+cells of a 16 KiB fragment takes 64 dependent cell reads. Selecting
+another port, or a new freeze, starts every chain from its head.
+
+Every access is answered within the wait limit of 1,024 cycles, counted from
+the first cycle of the access phase, whatever traffic the outputs carry. The
+longest access is a backward jump to the last cells of a 16 KiB fragment: 64
+dependent cell reads, each taking at most 5 cycles to a read slot, 6 to its
+link word and 1 to issue the next, about 770 cycles with the descriptor
+read. The rest of the limit is left for link writes that block a bank for a
+cycle. An access that reaches the limit ends with ``pslverr_o`` high and
+reads zero, and sets ``SPY_STATUS.TIMEOUT``. A block that works never
+reaches it.
+
+A read of ``SPY_DATA`` ends with ``pslverr_o`` high, reads zero and leaves
+``SPY_WORD`` as it is when no event is frozen, when the selected port has no
+fragment in the event, when ``SPY_WORD`` is not below the fragment's stored
+payload words, or when a chain link on the way to the word has an
+uncorrectable error (see `Spy errors`_). A read of ``SPY_FRAG_LEN`` or
+``SPY_FRAG_INFO`` ends with ``pslverr_o`` high and reads zero when no event is
+frozen.
+
+Spy charge
+~~~~~~~~~~
+
+The spy is charged the class's maximum event size (see `Admission`_), as a
+copy is, when it freezes an event. The charge fits when, added to
+``SPY_CHARGED``, it does not exceed ``SPY_CELLS``, when a copy's charge of
+the spy's charge plus two events of the largest class maximum event size
+would fit by the rules of `Choice`_ (free shared cells, the lossless
+headroom and BUSY cause 0), and when the configuration is valid. The two
+extra events leave room for the copies that may be charged in the same
+cycle. Like ``MON_CELLS``, ``SPY_CELLS`` is a cap, not a reservation, and it
+is not counted in the sum of ``RESERVED_CELLS``. A class that reserves the
+whole buffer leaves no shared cells, and then every match is a miss.
+
+The charge returns when the cells of the event are freed after the release
+(see `Release`_). Cells behind a broken chain that the freeing cannot reach
+stay allocated and out of the shared pool until the block next drains, as
+for a copy (see `Errors in copied events`_), while the charge returns
+whole. A test can rely on a miss only where no charge can return in the
+meantime, and on a freeze only where ``SPY_CELLS`` covers the charge and the
+shared pool is far from full.
+
+Release
+~~~~~~~
+
+A write of ``SPY_CTRL`` with ``RELEASE`` set ends the freeze. ``FROZEN``
+clears in the cycle after the write, and from then on the spy's descriptor
+and data reads end with an error. The cells of the event are freed once both
+the release and the primary's send are done, in the background, and then
+``SPY_CHARGED`` falls by the charge. The order of the release and the end of
+the send is free, so the event may still be sent after its release. A
+``RELEASE`` write while no event is frozen is ignored without an error.
+
+A frozen event counts as in flight, so while it is frozen, and until its
+cells are freed after the release, the block is not drained: shadowed
+writes and ``CTRL.RUN_START`` are rejected (see `Registers`_). Reset
+releases a frozen event and disarms the spy with the rest of the block.
+
+Spy errors
+~~~~~~~~~~
+
+The spy's reads check the ECC of every cell and link word they read, and are
+counted in ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` with the interrupt
+causes like every other read. They never write or free a cell, so they
+change nothing in the stored data. An uncorrectable error in the data of a
+cell the spy reads sets ``SPY_STATUS.DATA_ERROR``, and the word is returned
+as read without a bus error. An uncorrectable error in a chain link that
+the spy must follow sets ``SPY_STATUS.LINK_ERROR``, and the read of a word
+behind it ends with ``pslverr_o``. The link word of the last cell of each
+chain is never used and never checked. An error in the frozen event is also
+met by its primary's send, as described in `Errors in copied events`_ for a
+copied event, and the release frees the cells as a copied event's cells are
+freed.
+
 BUSY
 ----
 
@@ -962,8 +1110,9 @@ trigger-driven mode never refuses an accept.
 Registers
 ---------
 
-The APB4 port has no wait states: ``pready_o`` is high in the access phase of
-every transfer after reset. Registers are 32 bits wide at word addresses.
+The APB4 port has no wait states except in the spy's descriptor and data
+reads (see `Reading a frozen event`_): ``pready_o`` is high in the access
+phase of every other transfer after reset. Registers are 32 bits wide at word addresses.
 Writes honour ``pstrb_i``. An access to an address not listed returns
 ``pslverr_o`` and reads zero. A write to a read-only register is ignored
 without error.
@@ -972,7 +1121,8 @@ Registers are live or shadowed. Live registers act at once. A shadowed
 register can be written only while the block is drained. A write while it is
 not drained is rejected: ``pslverr_o`` is high, the register keeps its value,
 ``IRQ_STATUS.CFG_REJECT`` is set and ``CFG_REJECTS`` counts it. The block is
-drained when no event is in flight, no port is inside a fragment, the trigger
+drained when no event is in flight (a frozen event counts until its cells
+are freed, see `Release`_), no port is inside a fragment, the trigger
 FIFO is empty, and every output, the discard walker and the cell free path
 are idle. Reads of a shadowed register return the written value. The block
 uses the active copy, which is loaded from the shadow registers in every
@@ -1014,7 +1164,7 @@ Live registers
      - Bit 0 ``CFG_REJECT``, bit 1 ``ECC_UNCORRECTABLE``, bit 2
        ``DOUBLE_FREE``, bit 3 ``LEAK``, bit 4 ``ERR_RECORD`` (the error queue
        is not empty, a level that clears itself when the queue empties), bit 5
-       ``ERR_RECORD_LOST``, bit 6 ``ECC_CORRECTED``. A cause raised in the
+       ``ERR_RECORD_LOST``, bit 6 ``ECC_CORRECTED``, bit 7 ``SPY_FROZEN``. A cause raised in the
        cycle in which a write clears it (the access cycle, with ``psel_i``,
        ``penable_i`` and ``pready_o`` high) stays set. ``CFG_REJECT`` is raised
        only by a rejected write, so it never meets a clear. Writing 1 to
@@ -1035,7 +1185,8 @@ Live registers
        cell once it has read it, so while a destination is stalled its
        output can hold the data of up to eight cells of its current event
        that already count as free. The cells of an event whose copy is
-       still waiting or being sent are freed only after both are done.
+       still waiting or being sent are freed only after both are done, and
+       those of a frozen event after its release.
    * - 0x01C
      - ``FREE_HANDLES``
      - RO
@@ -1061,8 +1212,70 @@ Live registers
      - RO
      - Bits 15:0, cells charged to monitoring copies (see `Monitoring
        copies`_). Never above ``MON_CELLS``.
+   * - 0x080
+     - ``SPY_CTRL``
+     - RW
+     - Bit 0 ``ARM``: write 1 to arm the spy. Bit 1 ``DISARM``: write 1 to
+       disarm it, which wins over ``ARM`` in the same write. Bit 2
+       ``RELEASE``: write 1 to end the freeze. Bits 5:4 ``MODE``. Bits 0 to
+       2 read 0 (see `Spy`_).
+   * - 0x084
+     - ``SPY_MATCH``
+     - RW
+     - Bits 31:0, the event ID in mode 0, the class or destination in bits
+       1:0 in modes 1 and 2.
+   * - 0x088
+     - ``SPY_STATUS``
+     - RO
+     - Bit 0 ``ARMED``. Bit 1 ``FROZEN``. Bit 2 ``DATA_ERROR``, bit 3
+       ``LINK_ERROR`` and bit 4 ``TIMEOUT``, set by the spy's reads since
+       the last freeze (see `Spy errors`_).
+   * - 0x08C
+     - ``SPY_CHARGED``
+     - RO
+     - Bits 15:0, cells charged to the spy. Never above ``SPY_CELLS``.
+   * - 0x090
+     - ``SPY_EVENT_ID``
+     - RO
+     - Event ID of the frozen event.
+   * - 0x094
+     - ``SPY_EVENT_INFO``
+     - RO
+     - Bits 11:0 BCID, bits 17:16 class, bits 21:20 destination, bits 28:24
+       status as in bits 4:0 of trailer word 1, known at the dispatch, so
+       ``data_error`` reads 0.
+   * - 0x098
+     - ``SPY_PORTS``
+     - RO
+     - Bits 15:0 received ports, bits 31:16 expected ports, as in event
+       header word 3.
+   * - 0x09C
+     - ``SPY_SELECT``
+     - RW
+     - Bits 3:0, the port whose fragment the next three registers read.
+   * - 0x0A0
+     - ``SPY_FRAG_LEN``
+     - RO
+     - Bits 12:0 declared payload length, bits 28:16 stored payload words,
+       as in fragment header word 1. Can take wait states.
+   * - 0x0A4
+     - ``SPY_FRAG_INFO``
+     - RO
+     - Bits 11:0 BCID and bits 20:16 flags, as in fragment header word 2.
+       Bits 31:23, the fragment's stored cells. Can take wait states.
+   * - 0x0A8
+     - ``SPY_WORD``
+     - RW
+     - Bits 11:0, the payload word that ``SPY_DATA`` reads.
+   * - 0x0AC
+     - ``SPY_DATA``
+     - RO
+     - Payload word ``SPY_WORD`` of the selected fragment. Can take wait
+       states.
 
-``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` reset to zero.
+``CTRL``, ``IRQ_STATUS``, ``IRQ_ENABLE`` and the spy's registers reset to
+zero. A write to ``SPY_CTRL``, ``SPY_MATCH``, ``SPY_SELECT`` or ``SPY_WORD``
+is never rejected for a block that is not drained.
 
 Shadowed registers
 ~~~~~~~~~~~~~~~~~~
@@ -1141,6 +1354,11 @@ Shadowed registers
      - 16,384
      - Bits 15:0, bytes per round of the monitor queue at ``MON_DEST``. 0
        acts as 1.
+   * - 0x140
+     - ``SPY_CELLS``
+     - 4,096 (cells / 8)
+     - Bits 15:0, cells, at most the number of cells. The cap on
+       ``SPY_CHARGED``.
 
 Each class ``c`` has a block of shadowed registers at 0x200 + 0x20 x c:
 
@@ -1192,7 +1410,7 @@ events without any register write.
 The configuration is invalid (``STATUS.CFG_INVALID``), and no event is
 admitted, when some class has a non-zero ``MON_PRESCALE`` and ``MON_DEST`` is
 not an enabled destination (with ``DEST_ENABLE`` zero, only destination 0 is
-enabled), or when ``MON_CELLS`` is above the number of
+enabled), or when ``MON_CELLS`` or ``SPY_CELLS`` is above the number of
 cells.
 
 Statistics
@@ -1282,6 +1500,10 @@ Statistics are 32-bit read-only counters that wrap. Reset and
    * - 0x5A8
      - ``OUT_OF_WINDOW_FRAGS``
      - Headers dropped as out of window (see `Header ID window`_).
+   * - 0x5AC
+     - ``SPY_MISSES``
+     - Events that matched the armed spy and were not frozen because the
+       spy's charge did not fit (see `Spy`_).
    * - 0x5C0 + 0x10 x c
      - ``MON_COPIES``
      - Copies of events of class ``c`` made (see `Monitoring copies`_).
@@ -1391,6 +1613,9 @@ Errors
      - Record lost, ``ERR_RECORDS_LOST``, BUSY cause 4.
    * - Shadowed write or run start while not drained
      - Rejected, ``pslverr_o``, ``CFG_REJECTS``, ``CFG_REJECT`` cause.
+   * - Spy read with no frozen event, of a port with no fragment, beyond
+       the stored words, behind a broken link, or at the wait limit
+     - ``pslverr_o``, reads zero (see `Reading a frozen event`_).
 
 Requests that meet
 ------------------
@@ -1436,6 +1661,25 @@ Requests that meet
    * - Two events chosen for a copy in the same cycle
      - Judged one after the other in a free order, each against the queue
        places and charge room the other left.
+   * - Arm or disarm write in the cycle of a match
+     - The match is judged on the arming before the write. A freeze or miss
+       then happens as usual, and the write sets the arming from the next
+       cycle: ``ARM`` leaves the spy armed (a frozen spy matches again after
+       its release), ``DISARM`` leaves it disarmed.
+   * - ``SPY_MATCH`` or ``MODE`` written while armed
+     - The match uses the new values from the cycle after the write.
+   * - Release write and the end of the frozen event's send in the same
+       cycle, or in either order
+     - The cells are freed after both, and the charge returns then.
+   * - Spy data read after a release write, while the cells are freed
+     - No event is frozen, so the read ends with ``pslverr_o``.
+   * - A match and copies chosen in the same cycle
+     - Each charge is judged as described in `Spy charge`_, and all of them
+       fit together.
+   * - Reset while an event is frozen or the spy is armed
+     - The freeze ends and the spy is disarmed, with the rest of the block.
+       ``SPY_CHARGED`` is zero and every cell is free after the reset. An
+       access in the first cycle after the reset sees the reset values.
    * - Reset while copies wait or cells are kept for them
      - Everything is cleared with the rest of the block. ``MON_CHARGED`` is
        zero and every cell is free after the reset.
@@ -1457,9 +1701,9 @@ The release of ``rst_ni`` is synchronized inside the block, so these outputs
 stay in their reset state for two more rising edges of ``clk_i`` after
 ``rst_ni`` rises. From the next cycle on the block takes a transfer on every
 port, and a fragment, an accept or an APB access offered in that first cycle
-is accepted. Reset clears every event, cell, statistic and error record and
-the watermarks, and returns the registers to their reset values. No memory
-content is relied on across reset.
+is accepted. Reset clears every event, cell, statistic and error record,
+ends a freeze, clears the watermarks, and returns the registers to their
+reset values. No memory content is relied on across reset.
 
 The block has one clock domain, so ``rst_ni`` is its only reset and always
 resets the whole block. A transfer in progress when ``rst_ni`` falls is lost
