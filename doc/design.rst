@@ -837,7 +837,11 @@ is offered to its output in the read cycle, and the spy's match is ORed
 into its ``keep`` bit there, before the output can issue a read. The match
 compares the ID, class or destination of the read record with the arming
 registers, and the class maximum event size of the record's class with
-``spy_room_i``, both from registers in parallel. A match that fits raises
+``spy_room_i`` less the charges of the copies whose decision falls in the
+same cycle, all from registers and in parallel. The monitor's choice is
+registered a cycle before its decision, with its charge, so the copies that
+can be charged in the cycle are known early, and only their valid bits come
+late. A match that fits raises
 ``spy_charge_valid_o`` with the size and the freeze to the hold and to
 ``evb_spy``. A match that does not fit raises ``spy_miss_o`` and leaves the
 spy armed. A primary kept only for the spy is therefore marked kept one
@@ -845,22 +849,28 @@ cycle later than one kept for a copy, which changes nothing for the copy's
 done: a copy done judged before the spy's match returns its charge whole,
 and the primary is kept for the spy alone.
 
-The hold keeps one frozen handle in a register, not a flag per handle,
-since the spy holds one event at a time. A kept primary owes its release
+The hold keeps the frozen handle in a register, since the spy holds one
+event at a time. After a release and a new arming, though, a second event
+can freeze before the cells of the first are freed, so the spy's charge is
+owed per handle, in a flag beside the monitor's holder flag, and the class of
+the handle is kept for its return. A kept primary owes its release
 walk in the cycle in which the last of three things happens: its done, the
 copy done if the copy was still pending at the take, and the release write
 if the spy froze it. Any two or all three may happen in one cycle. The walk
 done returns the monitor's charge if the copy's charge was kept for the
-walk, and the spy's charge if the handle is the one it froze, with the
-walk's unreached cells reported once.
+walk, and the spy's charge if the spy's flag of that handle is set, with
+the walk's unreached cells reported once.
 
-The spy's room is the smaller of ``SPY_CELLS`` less ``SPY_CHARGED`` and the
-monitor's pool and headroom terms less two of the largest class maximum
-events, reduced like the monitor's room by the debits since. A match and up
-to two copies can be charged in one cycle, each on a room that did not see
-the others. The two events kept out of the spy's room cover the copies, and
-the monitor's room of the next cycle takes out the spy's charge as it takes
-out its own, from a sum built for each set of valid bits.
+``SPY_CHARGED`` joins the shared use of the classes in stage 2 with
+``MON_CHARGED``, and a spy charge closes the pool path of admission for the
+same four cycles as a copy's charge and enters the debit window of the
+headroom term. The drain's reinit clears both counters. The spy's room is
+the smaller of ``SPY_CELLS`` less ``SPY_CHARGED`` and the monitor's pool and
+headroom terms, reduced like the monitor's room by the debits since. A match
+and up to two copies can be charged in one cycle. The spy's fit takes out
+the copies' charges, and the monitor's room of the next cycle takes out the
+spy's charge as it takes out its own, from a sum built for each set of valid
+bits.
 
 ``evb_spy`` answers one request of the registers at a time. A request names
 the operation (descriptor length, descriptor information, or data word), the
@@ -879,9 +889,9 @@ carries ``keep`` and never frees.
 
 The spy's read offers one cell to the read arbiter. It takes a slot that the
 outputs leave free, in a bank other than the other slot's. Once it has
-waited four cycles the guard raises its priority: in the next cycle the
+waited four cycles the guard raises its priority until it is granted: the
 outputs may take one slot only and not the spy's bank, and the spy takes the
-other, unless a link write blocks its bank. Its reads then return through
+other as soon as no link write blocks its bank. Its reads then return through
 the same six-cycle pipeline, tagged as the spy's, and are checked and
 counted for ECC with the others.
 

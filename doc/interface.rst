@@ -930,7 +930,7 @@ Arming and the match
 ~~~~~~~~~~~~~~~~~~~~
 
 You arm the spy by writing ``SPY_MATCH`` and then ``SPY_CTRL`` with ``ARM``
-set and a ``MODE``:
+set and a ``MODE``. Only a write with ``ARM`` set stores ``MODE``:
 
 .. list-table::
    :header-rows: 1
@@ -997,10 +997,10 @@ another port, or a new freeze, starts every chain from its head.
 Every access is answered within the wait limit of 1,024 cycles, counted from
 the first cycle of the access phase, whatever traffic the outputs carry. The
 longest access is a backward jump to the last cells of a 16 KiB fragment: 64
-dependent cell reads, each taking at most 5 cycles to a read slot, 6 to its
-link word and 1 to issue the next, about 770 cycles with the descriptor
-read. The rest of the limit is left for link writes that block a bank for a
-cycle. An access that reaches the limit ends with ``pslverr_o`` high and
+dependent cell reads, each taking at most 5 cycles to a read slot, 5 more
+to its link word and 1 to issue the next, about 740 cycles with the
+descriptor read and the register cycles. The rest of the limit, about 4
+cycles per read, is left for link writes that block the spy's bank. An access that reaches the limit ends with ``pslverr_o`` high and
 reads zero, and sets ``SPY_STATUS.TIMEOUT``. A block that works never
 reaches it.
 
@@ -1017,12 +1017,14 @@ Spy charge
 
 The spy is charged the class's maximum event size (see `Admission`_), as a
 copy is, when it freezes an event. The charge fits when, added to
-``SPY_CHARGED``, it does not exceed ``SPY_CELLS``, when a copy's charge of
-the spy's charge plus two events of the largest class maximum event size
-would fit by the rules of `Choice`_ (free shared cells, the lossless
-headroom and BUSY cause 0), and when the configuration is valid. The two
-extra events leave room for the copies that may be charged in the same
-cycle. Like ``MON_CELLS``, ``SPY_CELLS`` is a cap, not a reservation, and it
+``SPY_CHARGED``, it does not exceed ``SPY_CELLS``, and when the spy's charge
+together with the charges of the copies being decided in the same cycle
+would fit as one copy's charge by the rules of `Choice`_ (free shared cells,
+the lossless headroom and BUSY cause 0). No charge fits while the
+configuration is invalid, or in the 16 cycles after a configuration load
+that changes ``XOFF_CELLS``, ``XON_CELLS``, ``HEADROOM_CELLS``, a class's
+``LOSSLESS`` bit, its expected ports or its ``ALPHA_LOG2``, which holds for a
+copy's charge too. Like ``MON_CELLS``, ``SPY_CELLS`` is a cap, not a reservation, and it
 is not counted in the sum of ``RESERVED_CELLS``. A class that reserves the
 whole buffer leaves no shared cells, and then every match is a miss.
 
@@ -1043,7 +1045,11 @@ and data reads end with an error. The cells of the event are freed once both
 the release and the primary's send are done, in the background, and then
 ``SPY_CHARGED`` falls by the charge. The order of the release and the end of
 the send is free, so the event may still be sent after its release. A
-``RELEASE`` write while no event is frozen is ignored without an error.
+``RELEASE`` write while no event is frozen is ignored without an error, and
+so is one that meets a freeze: the new event stays frozen. After a release
+and a new ``ARM`` the spy can freeze the next matching event while the cells
+of the previous one still wait to be freed, and each charge returns when the
+cells of its own event are freed.
 
 A frozen event counts as in flight, so while it is frozen, and until its
 cells are freed after the release, the block is not drained: shadowed
@@ -1217,8 +1223,8 @@ Live registers
      - RW
      - Bit 0 ``ARM``: write 1 to arm the spy. Bit 1 ``DISARM``: write 1 to
        disarm it, which wins over ``ARM`` in the same write. Bit 2
-       ``RELEASE``: write 1 to end the freeze. Bits 5:4 ``MODE``. Bits 0 to
-       2 read 0 (see `Spy`_).
+       ``RELEASE``: write 1 to end the freeze. Bits 5:4 ``MODE``, stored
+       only by a write with ``ARM`` set. Bits 0 to 2 read 0 (see `Spy`_).
    * - 0x084
      - ``SPY_MATCH``
      - RW
@@ -1673,6 +1679,9 @@ Requests that meet
      - The cells are freed after both, and the charge returns then.
    * - Spy data read after a release write, while the cells are freed
      - No event is frozen, so the read ends with ``pslverr_o``.
+   * - Release write or spy read that meets a freeze
+     - Judged on the state before the freeze: the release is ignored and the
+       new event stays frozen, and the read ends with ``pslverr_o``.
    * - A match and copies chosen in the same cycle
      - Each charge is judged as described in `Spy charge`_, and all of them
        fit together.
