@@ -304,8 +304,9 @@ int config_invalid(const model_config *config)
         return 1;
     }
 
-    /* Monitoring needs an enabled destination and a cap within the buffer */
-    if (config->mon_cells > (uint32_t)evb_model.num_cells) {
+    /* Monitoring and the spy need caps within the buffer */
+    if (config->mon_cells > (uint32_t)evb_model.num_cells ||
+        config->spy_cells > (uint32_t)evb_model.num_cells) {
         return 1;
     }
     for (cls = 0; cls < NUM_CLASSES; cls++) {
@@ -825,6 +826,7 @@ static void clear_run_state(void)
 
 void evb_model_reset(void)
 {
+    model_spy_clear();
     free_traffic();
     clear_run_state();
     evb_model.run++;
@@ -848,6 +850,19 @@ void evb_model_init(int num_ports, int num_dests, int num_cells, int num_handles
     printf("evb_model: %d ports, %d destinations, %d cells, %d handles\n", evb_model.num_ports,
            evb_model.num_dests, num_cells, num_handles);
     evb_model_reset();
+}
+
+/* Some fragment of the run carries a memory fault */
+int model_any_fault(void)
+{
+    int index;
+
+    for (index = evb_model.run_fragment_start; index < evb_model.fragment_count; index++) {
+        if (evb_model.fragments[index].fault_kind != FAULT_NONE) {
+            return 1;
+        }
+    }
+    return 0;
 }
 
 /* Run start from the register model */

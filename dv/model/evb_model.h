@@ -68,6 +68,26 @@ const char *evb_model_message(void);
 /* Statistics counter after evb_model_finish; returns pslverr as reg_expect */
 int evb_model_stat_expect(int addr, int *value, int *exact);
 
+/*
+ * Spy. A completed register read, with pslverr in error, and the FROZEN bit
+ * of SPY_STATUS each time the testbench sees it change.
+ */
+void evb_model_reg_read(int addr, int value, int error);
+void evb_model_spy_frozen(int frozen);
+
+/*
+ * Expected content of an event that the model holds or has sent as one of
+ * the last 256 primaries, newest of its ID first. Each returns 1 when it has
+ * an answer and 0 otherwise, with the register values that the spy shows.
+ * evb_model_spy_word sets fault to 1 for a word in a cell with an
+ * uncorrectable data error and 2 for a word behind a broken chain link.
+ * evb_model_spy_match tells whether the event matches an arming by mode.
+ */
+int evb_model_spy_event(int event_id, int *info, int *ports);
+int evb_model_spy_frag(int event_id, int port, int *len_word, int *info_word);
+int evb_model_spy_word(int event_id, int port, int word, int *value, int *fault);
+int evb_model_spy_match(int mode, int match, int event_id);
+
 /* Earliest cycle at which the deadline of an open event fell, -1 if unknown */
 long long evb_model_event_deadline(int event_id, int cls);
 

@@ -46,7 +46,8 @@ enum global_counter {
     GLOBAL_ACCEPTS_RECEIVED,
     GLOBAL_OUT_OF_ORDER_OPENS,
     GLOBAL_OUT_OF_ORDER_FULL,
-    GLOBAL_OUT_OF_WINDOW
+    GLOBAL_OUT_OF_WINDOW,
+    GLOBAL_SPY_MISSES
 };
 
 #define EFFECT_NONE 0
@@ -801,6 +802,10 @@ int evb_model_finish(void)
     settle_leaks();
     settle_memory_reads();
     check_choices();
+
+    /* A drained block holds no frozen event and has freed its cells */
+    evb_model.spy_frozen = 0;
+    evb_model.spy_held = 0;
     evb_model.settled = 1;
     model_compute_stats();
     evb_model.finished_stats = evb_model.stats;
@@ -1069,6 +1074,15 @@ void model_compute_stats(void)
     table->global[GLOBAL_ECC_CORRECTED].hi += evb_model.ecc_extra_corrected.hi;
     table->global[GLOBAL_ECC_UNCORRECTABLE].lo += evb_model.ecc_extra_uncorrectable.lo;
     table->global[GLOBAL_ECC_UNCORRECTABLE].hi += evb_model.ecc_extra_uncorrectable.hi;
+
+    /* The spy's reads of a faulted event, and their number, depend on the test */
+    if (evb_model.spy_ecc_open) {
+        table->global[GLOBAL_ECC_CORRECTED].hi = NEVER_CYCLE;
+        table->global[GLOBAL_ECC_UNCORRECTABLE].hi = NEVER_CYCLE;
+    }
+    if (evb_model.spy_misses_possible) {
+        table->global[GLOBAL_SPY_MISSES].hi = NEVER_CYCLE;
+    }
     for (cls = 0; cls < NUM_CLASSES; cls++) {
         long long skips = evb_model.stat_chosen[cls] - evb_model.stat_copies[cls] -
                           evb_model.stat_monitored[cls];

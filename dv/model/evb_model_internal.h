@@ -164,6 +164,7 @@ enum memory_fault {
 #define IRQ_ECC_UNCORRECTABLE 0x02u
 #define IRQ_LEAK 0x08u
 #define IRQ_ECC_CORRECTED 0x40u
+#define IRQ_SPY_FROZEN 0x80u
 
 /* Cell chains of one fragment, taken in turn by its cells */
 #define FRAGMENT_CHAINS 4
@@ -186,6 +187,7 @@ typedef struct {
     uint32_t mon_dest;
     uint32_t mon_cells;
     uint32_t mon_quantum;
+    uint32_t spy_cells;
     uint32_t class_ctrl[NUM_CLASSES];
     uint32_t expected[NUM_CLASSES];
     uint32_t timeout[NUM_CLASSES];
@@ -312,7 +314,7 @@ typedef struct {
 
 #define STAT_PORT_COUNTERS 4
 #define STAT_CLASS_COUNTERS 8
-#define STAT_GLOBAL_COUNTERS 11
+#define STAT_GLOBAL_COUNTERS 12
 #define STAT_BUSY_COUNTERS 6
 #define STAT_MONITOR_COUNTERS 3
 
@@ -443,6 +445,25 @@ typedef struct {
     int observed_skips_valid[NUM_CLASSES][2];
     uint32_t observed_skips[NUM_CLASSES][2];
 
+    /* Spy registers as written, and what the model knows of the spy. The
+     * spy may be armed from an ARM write until a DISARM write, and an event
+     * counts as in flight from the freeze the testbench saw until the block
+     * is known to be drained again. */
+    uint32_t spy_mode;
+    uint32_t spy_match;
+    uint32_t spy_select;
+    uint32_t spy_word;
+    int spy_word_known;
+    int spy_used;
+    int spy_armed;
+    int spy_frozen;
+    int spy_held;
+    int spy_irq_clear;
+    int spy_misses_possible;
+    int spy_ecc_open;
+    int spy_event_valid;
+    uint32_t spy_event_id;
+
     /* counters known at the call */
     long long accepts_received;
     long long accepts_rejected[NUM_CLASSES];
@@ -499,6 +520,7 @@ long long fragment_lookup_lo(const model_fragment *fragment);
 long long fragment_lookup_hi(const model_fragment *fragment);
 void model_run_start(void);
 void model_monitor_clear(void);
+int model_any_fault(void);
 
 /* evb_model_regs.c */
 void model_registers_reset(void);
@@ -508,6 +530,7 @@ void model_config_advance(long long cycle);
 /* evb_model_output.c */
 int model_check_identity(int index, int cls, uint32_t bcid, const char *what);
 int model_match_record(int index);
+void model_spy_clear(void);
 
 /* evb_model_finish.c */
 void model_compute_stats(void);

@@ -297,6 +297,343 @@ static uint32_t payload_keep(uint32_t words_in_beat)
     return words_in_beat >= 8 ? FULL_KEEP : (1u << (4 * words_in_beat)) - 1;
 }
 
+/* Spy views of events */
+
+/* Primaries kept for the spy after they were sent */
+#define SPY_RETAINED 256
+
+typedef struct {
+    int present;
+    int fragment;
+    uint32_t declared;
+    uint32_t stored;
+    uint32_t bcid;
+    uint32_t flags;
+    uint32_t *payload;
+    int owned;
+} spy_fragment;
+
+typedef struct {
+    uint32_t id;
+    int cls;
+    int dest;
+    uint32_t bcid;
+    uint32_t status;
+    uint32_t received;
+    uint32_t expected;
+    spy_fragment fragments[MAX_PORTS];
+} spy_event;
+
+static spy_event spy_ring[SPY_RETAINED];
+static int spy_ring_next;
+static int spy_ring_count;
+
+/* View of an event that has not been sent as a primary, rebuilt at each call */
+static spy_event spy_view;
+
+static void spy_free(spy_event *view)
+{
+    int port;
+
+    for (port = 0; port < MAX_PORTS; port++) {
+        if (view->fragments[port].owned) {
+            free(view->fragments[port].payload);
+        }
+    }
+    memset(view, 0, sizeof *view);
+}
+
+void model_spy_clear(void)
+{
+    int slot;
+
+    for (slot = 0; slot < SPY_RETAINED; slot++) {
+        spy_free(&spy_ring[slot]);
+    }
+    spy_ring_next = 0;
+    spy_ring_count = 0;
+    spy_free(&spy_view);
+}
+
+/* Fill the fragments and status of a view from the member of each port. A
+ * retained view copies the payload, because the fragment's own copy is freed
+ * once no other send can read it. */
+static void spy_fill(spy_event *view, const int *members, int partial, int retain)
+{
+    int port;
+
+    view->status = partial ? STATUS_PARTIAL : 0;
+    for (port = 0; port < MAX_PORTS; port++) {
+        spy_fragment *part = &view->fragments[port];
+        const model_fragment *fragment;
+
+        if (members[port] < 0 || !((view->received >> port) & 1)) {
+            continue;
+        }
+        fragment = &evb_model.fragments[members[port]];
+        part->present = 1;
+        part->fragment = members[port];
+        part->declared = fragment->length;
+        part->stored = fragment->stored;
+        part->bcid = fragment->bcid;
+        part->flags = expected_flags(fragment, view->bcid);
+        if (fragment->payload && fragment->stored && retain) {
+            part->payload = (uint32_t *)malloc(fragment->stored * sizeof(uint32_t));
+            memcpy(part->payload, fragment->payload, fragment->stored * sizeof(uint32_t));
+            part->owned = 1;
+        } else {
+            part->payload = fragment->payload;
+        }
+        if (part->flags & (FLAG_CRC_ERROR | FLAG_LENGTH_ERROR)) {
+            view->status |= STATUS_FRAGMENT_ERROR;
+        }
+        if (part->flags & FLAG_BCID_MISMATCH) {
+            view->status |= STATUS_BCID_MISMATCH;
+        }
+        if (part->flags & FLAG_TRUNCATED) {
+            view->status |= STATUS_TRUNCATED;
+        }
+    }
+}
+
+/* Keep the expected contents of a primary as it is sent */
+static void spy_retain(const model_event *event, int dest)
+{
+    spy_event *view = &spy_ring[spy_ring_next];
+
+    spy_free(view);
+    view->id = event->id;
+    view->cls = event->cls;
+    view->dest = dest;
+    view->bcid = event->bcid;
+    view->received = event->received;
+    view->expected = event->expected;
+    spy_fill(view, event->members, event->partial, 1);
+    spy_ring_next = (spy_ring_next + 1) % SPY_RETAINED;
+    if (spy_ring_count < SPY_RETAINED) {
+        spy_ring_count++;
+    }
+}
+
+/* Destination that the policy of a class fixes, -1 for least-loaded */
+static int spy_policy_dest(const model_event *event, int cls)
+{
+    uint32_t enabled = config_dest_enable(&evb_model.active);
+    int policy = class_policy(&evb_model.active, cls);
+    uint32_t k;
+    int dest;
+
+    if (policy == 0 && !event->data_driven && event->has_accept && event->hint_valid) {
+        return event->hint;
+    }
+    if (policy > 1) {
+        return -1;
+    }
+    k = event->id % (uint32_t)bit_count(enabled);
+    for (dest = 0; dest < NUM_DESTS; dest++) {
+        if ((enabled >> dest) & 1) {
+            if (k == 0) {
+                return dest;
+            }
+            k--;
+        }
+    }
+    return -1;
+}
+
+/* Predict an event that no primary has shown yet from its accept and the
+ * fragments transferred for it. Its fragments have all ended by its
+ * dispatch, so the prediction is complete for a frozen event. */
+static int spy_predict(model_event *event)
+{
+    const model_fragment *first = NULL;
+    int members[MAX_PORTS];
+    int port;
+
+    spy_free(&spy_view);
+    spy_view.id = event->id;
+    for (port = 0; port < MAX_PORTS; port++) {
+        int filed = first_filed(event, port);
+
+        if (filed >= 0 && (!first || evb_model.fragments[filed].first_cycle < first->first_cycle)) {
+            first = &evb_model.fragments[filed];
+        }
+    }
+    if (event->has_accept && !event->data_driven) {
+        spy_view.cls = event->accept_cls;
+        spy_view.bcid = event->accept_bcid;
+    } else if (first) {
+        spy_view.cls = first->cls;
+        spy_view.bcid = first->bcid;
+    } else {
+        return 0;
+    }
+    spy_view.expected = class_expected(&evb_model.active, spy_view.cls);
+    spy_view.dest = spy_policy_dest(event, spy_view.cls);
+
+    /* Take the first fragment of each expected port still open */
+    for (port = 0; port < MAX_PORTS; port++) {
+        int_list *list = &event->candidates[port];
+        int k;
+
+        members[port] = -1;
+        if (!((spy_view.expected >> port) & 1)) {
+            continue;
+        }
+        for (k = 0; k < list->count; k++) {
+            model_fragment *fragment = &evb_model.fragments[list->items[k]];
+
+            if (fragment->fate == FATE_OPEN) {
+                fragment_apply_grant(fragment, &evb_model.active, spy_view.cls);
+                members[port] = list->items[k];
+                spy_view.received |= 1u << port;
+                break;
+            }
+        }
+    }
+    spy_fill(&spy_view, members, spy_view.received != spy_view.expected, 0);
+    return 1;
+}
+
+/* Held view: the contents a copy fixed, or a prediction */
+static int spy_held_view(model_event *event)
+{
+    if (event->sent || event->record_type == 1) {
+        return 0;
+    }
+    if (!event->contents_fixed) {
+        return spy_predict(event);
+    }
+    spy_free(&spy_view);
+    spy_view.id = event->id;
+    spy_view.cls = event->cls;
+    spy_view.dest = event->copy_header_dest;
+    spy_view.bcid = event->bcid;
+    spy_view.received = event->received;
+    spy_view.expected = event->expected;
+    spy_fill(&spy_view, event->members, event->partial, 0);
+    return 1;
+}
+
+/* Newest event of an ID: one still held, else the last primary sent */
+static const spy_event *spy_lookup(uint32_t id)
+{
+    int index = model_find_event_id(evb_model.run, id);
+    int age;
+
+    if (index >= 0 && spy_held_view(&evb_model.events[index])) {
+        return &spy_view;
+    }
+    for (age = 1; age <= spy_ring_count; age++) {
+        const spy_event *view = &spy_ring[(spy_ring_next - age + SPY_RETAINED) % SPY_RETAINED];
+
+        if (view->id == id) {
+            return view;
+        }
+    }
+    return NULL;
+}
+
+int evb_model_spy_event(int event_id, int *info, int *ports)
+{
+    const spy_event *view = spy_lookup((uint32_t)event_id);
+
+    *info = 0;
+    *ports = 0;
+    if (!view) {
+        return 0;
+    }
+    *info = (int)(view->bcid | (uint32_t)view->cls << 16 |
+                  (uint32_t)(view->dest < 0 ? 0 : view->dest) << 20 | view->status << 24);
+    *ports = (int)(view->received | view->expected << 16);
+    return 1;
+}
+
+int evb_model_spy_frag(int event_id, int port, int *len_word, int *info_word)
+{
+    const spy_event *view = spy_lookup((uint32_t)event_id);
+    const spy_fragment *part;
+
+    *len_word = 0;
+    *info_word = 0;
+    if (!view || port < 0 || port >= MAX_PORTS || !view->fragments[port].present) {
+        return 0;
+    }
+    part = &view->fragments[port];
+    *len_word = (int)(part->declared | part->stored << 16);
+    *info_word = (int)(part->bcid | part->flags << 16 |
+                       ((part->stored + CELL_WORDS - 1) / CELL_WORDS) << 23);
+    return 1;
+}
+
+int evb_model_spy_word(int event_id, int port, int word, int *value, int *fault)
+{
+    const spy_event *view = spy_lookup((uint32_t)event_id);
+    const spy_fragment *part;
+    const model_fragment *fragment;
+    uint32_t cell;
+    uint32_t fault_cell;
+
+    *value = 0;
+    *fault = 0;
+    if (!view || port < 0 || port >= MAX_PORTS || !view->fragments[port].present || word < 0) {
+        return 0;
+    }
+    part = &view->fragments[port];
+    if ((uint32_t)word >= part->stored || !part->payload) {
+        return 0;
+    }
+    *value = (int)part->payload[word];
+
+    /* Faults reported at any time are met by the spy's reads */
+    fragment = &evb_model.fragments[part->fragment];
+    if (fragment->fault_kind == FAULT_NONE) {
+        return 1;
+    }
+    evb_model.spy_ecc_open = 1;
+    evb_model.stats_dirty = 1;
+    cell = (uint32_t)word / CELL_WORDS;
+    fault_cell = fragment->fault_position / CELL_WORDS;
+    if (fragment->fault_kind == FAULT_DATA && cell == fault_cell) {
+        *fault = 1;
+        if ((uint32_t)word == fragment->fault_position) {
+            *value = (int)(part->payload[word] ^ fragment->fault_mask);
+        }
+    }
+
+    /* The link of cell k leads to cell k + 4 of the same chain */
+    if (fragment->fault_kind == FAULT_LINK && cell > fragment->fault_position &&
+        (cell - fragment->fault_position) % FRAGMENT_CHAINS == 0) {
+        *fault = 2;
+        *value = 0;
+    }
+    return 1;
+}
+
+int evb_model_spy_match(int mode, int match, int event_id)
+{
+    const spy_event *view = spy_lookup((uint32_t)event_id);
+    int selected = match & 3;
+
+    if (!view) {
+        return 0;
+    }
+    switch (mode) {
+    case 0:
+        return view->id == (uint32_t)match;
+    case 1:
+        return view->cls == selected;
+    case 2:
+        /* A least-loaded event not yet sent can go to any enabled destination */
+        if (view->dest < 0) {
+            return (int)((config_dest_enable(&evb_model.active) >> selected) & 1);
+        }
+        return view->dest == selected;
+    default:
+        return 0;
+    }
+}
+
 /* Header bits of a monitoring copy and of a chosen event */
 #define HEADER_COPY 0x10u
 #define HEADER_MONITORED 0x20u
@@ -687,6 +1024,7 @@ int evb_model_event_words(int dest, const uint32_t *words, const uint32_t *keep,
             evb_model.run_monitored[cls]++;
             evb_model.stat_monitored[cls]++;
         }
+        spy_retain(event, dest);
     }
 
     /* Keep the payload while the other send of the event may still come */

@@ -21,8 +21,20 @@
 #define REG_ERR_POP 0x028
 #define REG_ERR_HEAD 0x030
 #define REG_MON_CHARGED 0x040
+#define REG_SPY_CTRL 0x080
+#define REG_SPY_MATCH 0x084
+#define REG_SPY_STATUS 0x088
+#define REG_SPY_CHARGED 0x08C
+#define REG_SPY_EVENT_ID 0x090
+#define REG_SPY_EVENT_INFO 0x094
+#define REG_SPY_PORTS 0x098
+#define REG_SPY_SELECT 0x09C
+#define REG_SPY_FRAG_LEN 0x0A0
+#define REG_SPY_FRAG_INFO 0x0A4
+#define REG_SPY_WORD 0x0A8
+#define REG_SPY_DATA 0x0AC
 #define REG_SHADOW_FIRST 0x100
-#define REG_SHADOW_LAST 0x13C
+#define REG_SHADOW_LAST 0x140
 #define REG_CLASS_BASE 0x200
 #define CLASS_STRIDE 0x20
 #define REG_PORT_STAT_BASE 0x400
@@ -36,11 +48,25 @@
 
 #define BLOCK_ID 0xEB0C0001u
 
+/* SPY_CTRL fields */
+#define SPY_ARM 0x1u
+#define SPY_DISARM 0x2u
+#define SPY_RELEASE 0x4u
+#define SPY_MODE_SHIFT 4
+#define SPY_MODE_NONE 3u
+
+/* Bits that a spy register can have set */
+#define SPY_STATUS_BITS 0x0Fu
+#define SPY_INFO_BITS 0x1E330FFFu
+#define SPY_FRAG_LEN_BITS 0x1FFF1FFFu
+#define SPY_FRAG_INFO_BITS 0xFF9F0FFFu
+#define SPY_WORD_BITS 0xFFFu
+
 /* Count fields are as wide as the full build needs in every build */
 #define FULL_BUILD_CELLS 32768
 #define FULL_BUILD_HANDLES 512
 #define FULL_BUILD_CAM 8
-#define IRQ_CAUSES_MASK 0x7Fu
+#define IRQ_CAUSES_MASK 0xFFu
 
 /* How a read is checked */
 typedef struct {
@@ -153,6 +179,9 @@ static uint32_t *shadow_field(model_config *config, uint32_t addr, uint32_t *mas
     case 0x13C:
         *mask = 0xFFFF;
         return &config->mon_quantum;
+    case 0x140:
+        *mask = cells;
+        return &config->spy_cells;
     default:
         return NULL;
     }
@@ -188,7 +217,7 @@ static int register_kind(uint32_t addr)
         return REGISTER_NONE;
     }
     if (addr <= REG_ERR_POP || (addr >= REG_ERR_HEAD && addr <= REG_ERR_HEAD + 0xC) ||
-        addr == REG_MON_CHARGED) {
+        addr == REG_MON_CHARGED || (addr >= REG_SPY_CTRL && addr <= REG_SPY_DATA)) {
         return REGISTER_LIVE;
     }
     if (shadow_field(&evb_model.shadow, addr, &mask)) {
@@ -241,6 +270,7 @@ void model_registers_reset(void)
     config->mon_dest = 0;
     config->mon_cells = (uint32_t)evb_model.num_cells / 8;
     config->mon_quantum = 16384;
+    config->spy_cells = (uint32_t)evb_model.num_cells / 8;
     for (cls = 0; cls < NUM_CLASSES; cls++) {
         config->class_ctrl[cls] = 0x15;
         config->expected[cls] = evb_model.port_mask;
@@ -259,6 +289,21 @@ void model_registers_reset(void)
     evb_model.irq_cfg_reject = 0;
     evb_model.irq_memory = 0;
     evb_model.irq_memory_maybe = 0;
+
+    /* Reset ends a freeze and disarms the spy */
+    evb_model.spy_mode = 0;
+    evb_model.spy_match = 0;
+    evb_model.spy_select = 0;
+    evb_model.spy_word = 0;
+    evb_model.spy_word_known = 1;
+    evb_model.spy_used = 0;
+    evb_model.spy_armed = 0;
+    evb_model.spy_frozen = 0;
+    evb_model.spy_held = 0;
+    evb_model.spy_irq_clear = 1;
+    evb_model.spy_misses_possible = 0;
+    evb_model.spy_ecc_open = 0;
+    evb_model.spy_event_valid = 0;
 }
 
 void model_stats_clear(void)
@@ -279,6 +324,10 @@ void model_stats_clear(void)
     memset(evb_model.stat_copies, 0, sizeof evb_model.stat_copies);
     memset(evb_model.stat_monitored, 0, sizeof evb_model.stat_monitored);
     evb_model.monitor_stats_inexact = !evb_model.settled;
+
+    /* Misses and the spy's ECC counts carry on while it may be armed or hold an event */
+    evb_model.spy_misses_possible = evb_model.spy_armed && evb_model.spy_mode != SPY_MODE_NONE;
+    evb_model.spy_ecc_open = evb_model.spy_held && evb_model.spy_ecc_open;
     evb_model.stats_dirty = 1;
 }
 
@@ -289,8 +338,83 @@ static void reject_write(uint32_t addr)
     evb_model.cfg_rejects++;
     evb_model.irq_cfg_reject = 1;
     evb_model.stats_dirty = 1;
-    if (evb_model.settled) {
+    if (evb_model.settled && !evb_model.spy_held) {
         model_mismatch("write to 0x%03X was rejected while the block was drained", addr);
+    }
+}
+
+/* A frozen event is in flight, so the block cannot take a shadowed write or
+ * run start. An accepted one proves the block drained, so the cells of a
+ * released event have been freed. */
+static void refuse_while_frozen(uint32_t addr)
+{
+    if (evb_model.spy_frozen) {
+        model_mismatch("write to 0x%03X was accepted while an event was frozen", addr);
+    }
+    evb_model.spy_held = evb_model.spy_frozen;
+}
+
+/* Spy control write */
+static void spy_control(uint32_t value, uint32_t bytes)
+{
+    if (!(bytes & 0xFF)) {
+        return;
+    }
+    if (value & SPY_ARM) {
+        evb_model.spy_mode = (value >> SPY_MODE_SHIFT) & 3;
+    }
+    if (value & SPY_DISARM) {
+        evb_model.spy_armed = 0;
+    } else if (value & SPY_ARM) {
+        evb_model.spy_armed = 1;
+        evb_model.spy_used = 1;
+        evb_model.spy_irq_clear = 0;
+        if (evb_model.spy_mode != SPY_MODE_NONE) {
+            evb_model.spy_misses_possible = 1;
+        }
+    }
+
+    /* FROZEN clears in the next cycle, and the cells are freed later */
+    if (value & SPY_RELEASE) {
+        evb_model.spy_frozen = 0;
+    }
+}
+
+void evb_model_spy_frozen(int frozen)
+{
+    if (frozen) {
+        evb_model.spy_frozen = 1;
+        evb_model.spy_held = 1;
+        evb_model.spy_used = 1;
+        evb_model.spy_irq_clear = 0;
+        evb_model.settled = 0;
+        evb_model.stats_dirty = 1;
+
+        /* Reads of a faulted event by the spy and its freeing count in ECC */
+        if (model_any_fault()) {
+            evb_model.spy_ecc_open = 1;
+        }
+    } else {
+        evb_model.spy_frozen = 0;
+    }
+}
+
+void evb_model_reg_read(int addr, int value, int error)
+{
+    uint32_t address = (uint32_t)addr & 0xFFF;
+
+    if (address == REG_SPY_EVENT_ID && !error) {
+        evb_model.spy_event_valid = 1;
+        evb_model.spy_event_id = (uint32_t)value;
+    }
+    if (address >= REG_SPY_FRAG_LEN && address <= REG_SPY_DATA && address != REG_SPY_WORD &&
+        model_any_fault()) {
+        evb_model.spy_ecc_open = 1;
+        evb_model.stats_dirty = 1;
+    }
+    if (address == REG_SPY_DATA && !error) {
+        evb_model.spy_word = (evb_model.spy_word + 1) & SPY_WORD_BITS;
+        evb_model.spy_word_known = 0;
     }
 }
 
@@ -348,6 +472,7 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
             reject_write(address);
             return 0;
         }
+        refuse_while_frozen(address);
         *field = ((*field & ~bytes) | (value & bytes)) & mask;
 
         /* Hold the write until the block is drained in a later cycle */
@@ -361,6 +486,7 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
             reject_write(address);
             return 0;
         }
+        refuse_while_frozen(address);
         model_run_start();
     } else if (!accepted) {
         model_mismatch("write to register 0x%03X returned pslverr", address);
@@ -380,11 +506,31 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
         if ((bytes & 1) && (value & 1)) {
             evb_model.irq_cfg_reject = 0;
         }
+
+        /* A freeze can raise the cause again while the spy may be armed */
+        if ((bytes & 1) && (value & IRQ_SPY_FROZEN) && !evb_model.spy_armed) {
+            evb_model.spy_irq_clear = 1;
+        }
         evb_model.irq_memory &= ~(value & bytes);
         evb_model.irq_memory_maybe &= ~(value & bytes);
         break;
     case REG_IRQ_ENABLE:
         evb_model.irq_enable = ((evb_model.irq_enable & ~bytes) | (value & bytes)) & IRQ_CAUSES_MASK;
+        break;
+    case REG_SPY_CTRL:
+        spy_control(value, bytes);
+        break;
+    case REG_SPY_MATCH:
+        evb_model.spy_match = (evb_model.spy_match & ~bytes) | (value & bytes);
+        break;
+    case REG_SPY_SELECT:
+        if (bytes & 0xFF) {
+            evb_model.spy_select = value & 0xF;
+        }
+        break;
+    case REG_SPY_WORD:
+        evb_model.spy_word = ((evb_model.spy_word & ~bytes) | (value & bytes)) & SPY_WORD_BITS;
+        evb_model.spy_word_known = 1;
         break;
     default:
         break;
@@ -465,6 +611,83 @@ static void rule_range(read_rule *rule, long long lo, long long hi)
     rule->hi = hi;
 }
 
+/* Spy registers that follow the freeze. Until the spy is first armed after
+ * reset they hold their reset values, and the reads of a frozen event end
+ * with an error. */
+static void spy_read_rule(uint32_t addr, read_rule *rule)
+{
+    uint32_t cap;
+
+    if (!evb_model.spy_used) {
+        rule->pslverr = addr == REG_SPY_FRAG_LEN || addr == REG_SPY_FRAG_INFO ||
+                        addr == REG_SPY_DATA;
+        rule_exact(rule, 0);
+        return;
+    }
+    switch (addr) {
+    case REG_SPY_STATUS:
+        /* A block that works never reaches the wait limit */
+        rule->exact_bits = ~SPY_STATUS_BITS;
+        break;
+    case REG_SPY_CHARGED:
+        /* The charge of a released event returns before the block drains */
+        if (evb_model.settled) {
+            rule_exact(rule, 0);
+            break;
+        }
+        cap = evb_model.active.spy_cells;
+        if (evb_model.loaded_valid && evb_model.loaded.spy_cells > cap) {
+            cap = evb_model.loaded.spy_cells;
+        }
+        rule_range(rule, 0, cap & 0xFFFF);
+        break;
+    case REG_SPY_EVENT_INFO:
+        rule->exact_bits = ~SPY_INFO_BITS;
+        break;
+    case REG_SPY_PORTS:
+        rule->exact_bits = ~(evb_model.port_mask | evb_model.port_mask << 16);
+        break;
+    case REG_SPY_FRAG_LEN:
+        rule->exact_bits = ~SPY_FRAG_LEN_BITS;
+        break;
+    case REG_SPY_FRAG_INFO:
+        rule->exact_bits = ~SPY_FRAG_INFO_BITS;
+        break;
+    default:
+        rule->exact_bits = 0;
+        break;
+    }
+}
+
+/* Field checks of spy reads beyond their known bits */
+static int spy_fields_bad(uint32_t addr, uint32_t data)
+{
+    switch (addr) {
+    case REG_SPY_PORTS:
+        if ((data & 0xFFFF) & ~(data >> 16)) {
+            model_mismatch("SPY_PORTS 0x%08X: received ports that are not expected", data);
+            return 1;
+        }
+        break;
+    case REG_SPY_FRAG_LEN:
+        if ((data & 0x1FFF) > MAX_PAYLOAD_WORDS || (data >> 16) > (data & 0x1FFF)) {
+            model_mismatch("SPY_FRAG_LEN 0x%08X: length above 4096 or stored words above it",
+                           data);
+            return 1;
+        }
+        break;
+    case REG_SPY_FRAG_INFO:
+        if ((data >> 23) > MAX_PAYLOAD_WORDS / CELL_WORDS) {
+            model_mismatch("SPY_FRAG_INFO 0x%08X: more than 256 stored cells", data);
+            return 1;
+        }
+        break;
+    default:
+        break;
+    }
+    return 0;
+}
+
 static void read_rule_of(uint32_t addr, read_rule *rule)
 {
     int kind = register_kind(addr);
@@ -526,6 +749,9 @@ static void read_rule_of(uint32_t addr, read_rule *rule)
         } else if (evb_model.leaked.lo == 0 && evb_model.leaked.hi > 0) {
             rule->exact_bits &= ~IRQ_LEAK;
         }
+        if (!evb_model.spy_irq_clear) {
+            rule->exact_bits &= ~IRQ_SPY_FROZEN;
+        }
         break;
     case REG_IRQ_ENABLE:
         rule_exact(rule, evb_model.irq_enable);
@@ -578,6 +804,30 @@ static void read_rule_of(uint32_t addr, read_rule *rule)
             }
             rule_range(rule, 0, cap & 0xFFFF);
         }
+        break;
+    case REG_SPY_CTRL:
+        rule_exact(rule, evb_model.spy_mode << SPY_MODE_SHIFT);
+        break;
+    case REG_SPY_MATCH:
+        rule_exact(rule, evb_model.spy_match);
+        break;
+    case REG_SPY_SELECT:
+        rule_exact(rule, evb_model.spy_select);
+        break;
+    case REG_SPY_WORD:
+        /* A data read that ends without an error adds one */
+        rule->value = evb_model.spy_word;
+        rule->exact_bits = evb_model.spy_word_known ? 0xFFFFFFFFu : ~SPY_WORD_BITS;
+        break;
+    case REG_SPY_STATUS:
+    case REG_SPY_CHARGED:
+    case REG_SPY_EVENT_ID:
+    case REG_SPY_EVENT_INFO:
+    case REG_SPY_PORTS:
+    case REG_SPY_FRAG_LEN:
+    case REG_SPY_FRAG_INFO:
+    case REG_SPY_DATA:
+        spy_read_rule(addr, rule);
         break;
     default:
         /* Head record words */
@@ -668,7 +918,7 @@ int evb_model_check_read(int addr, int value)
                            data, rule.value, rule.exact_bits);
         }
     }
-    if (bad) {
+    if (bad || spy_fields_bad(address, data)) {
         return 1;
     }
 

@@ -2329,6 +2329,388 @@ static void test_monitor_faults(void)
     expect("a fault after the only send is reported", evb_model_memory_fault(1, 0, 21, 5, 0x1) != 0);
 }
 
+/* Spy */
+
+#define REG_IRQ_STATUS 0x00C
+#define REG_IRQ_ENABLE 0x010
+#define REG_SPY_CTRL 0x080
+#define REG_SPY_MATCH 0x084
+#define REG_SPY_STATUS 0x088
+#define REG_SPY_CHARGED 0x08C
+#define REG_SPY_EVENT_ID 0x090
+#define REG_SPY_EVENT_INFO 0x094
+#define REG_SPY_PORTS 0x098
+#define REG_SPY_SELECT 0x09C
+#define REG_SPY_FRAG_LEN 0x0A0
+#define REG_SPY_FRAG_INFO 0x0A4
+#define REG_SPY_WORD 0x0A8
+#define REG_SPY_DATA 0x0AC
+#define REG_SPY_CELLS 0x140
+#define REG_SPY_MISSES 0x5AC
+#define REG_CLASS0_CTRL 0x200
+#define REG_CLASS0_EXPECTED 0x204
+#define REG_CLASS0_FRAG_MAX 0x20C
+
+/* A read that the model takes as not exact, and allows */
+static int read_allowed(int addr, int data)
+{
+    int value;
+    int exact;
+
+    evb_model_reg_expect(addr, &value, &exact);
+    return !exact && evb_model_check_read(addr, data) == 0;
+}
+
+static int read_reported(int addr, int data)
+{
+    return evb_model_check_read(addr, data) != 0;
+}
+
+static void test_spy_registers(void)
+{
+    int value;
+    int exact;
+
+    /* Reset values and read-back */
+    restart();
+    printf("test_model: spy registers\n");
+    expect("SPY_CTRL resets to 0", read_ok(REG_SPY_CTRL, 0));
+    expect("SPY_MATCH resets to 0", read_ok(REG_SPY_MATCH, 0));
+    expect("SPY_STATUS is 0 before the spy is armed", read_ok(REG_SPY_STATUS, 0));
+    expect("SPY_CHARGED is 0 before the spy is armed", read_ok(REG_SPY_CHARGED, 0));
+    expect("SPY_EVENT_ID resets to 0", read_ok(REG_SPY_EVENT_ID, 0));
+    expect("SPY_PORTS resets to 0", read_ok(REG_SPY_PORTS, 0));
+    expect("SPY_WORD resets to 0", read_ok(REG_SPY_WORD, 0));
+    expect("SPY_CELLS resets to cells / 8", read_ok(REG_SPY_CELLS, NUM_CELLS / 8));
+    expect("SPY_FRAG_LEN with no event frozen ends with pslverr",
+           evb_model_reg_expect(REG_SPY_FRAG_LEN, &value, &exact) == 1 && exact && value == 0);
+    expect("SPY_DATA with no event frozen ends with pslverr",
+           evb_model_reg_expect(REG_SPY_DATA, &value, &exact) == 1 && exact && value == 0);
+    expect("SPY_SELECT is listed", evb_model_reg_expect(REG_SPY_SELECT, &value, &exact) == 0);
+    expect("offset 0x0B0 after the spy is not listed",
+           evb_model_reg_expect(0x0B0, &value, &exact) == 1);
+    expect("SPY_MISSES is listed", evb_model_reg_expect(REG_SPY_MISSES, &value, &exact) == 0);
+
+    /* Pulses read 0, and only an ARM write stores MODE */
+    evb_model_reg_write(REG_SPY_CTRL, 0x27, 0xF, 1, cycle++);
+    expect("SPY_CTRL keeps MODE of an ARM write", read_ok(REG_SPY_CTRL, 0x20));
+    evb_model_reg_write(REG_SPY_CTRL, 0x12, 0xF, 1, cycle++);
+    expect("SPY_CTRL keeps MODE on a write without ARM", read_ok(REG_SPY_CTRL, 0x20));
+    evb_model_reg_write(REG_SPY_CTRL, 0x31, 0xE, 1, cycle++);
+    expect("SPY_CTRL ignores a write without byte 0", read_ok(REG_SPY_CTRL, 0x20));
+    evb_model_reg_write(REG_SPY_MATCH, (int)0xDEADBEEFu, 0xF, 1, cycle++);
+    evb_model_reg_write(REG_SPY_MATCH, 0x12, 0x1, 1, cycle++);
+    expect("SPY_MATCH takes all bits and the strobed byte", read_ok(REG_SPY_MATCH, (int)0xDEADBE12u));
+    evb_model_reg_write(REG_SPY_SELECT, 0xFF, 0xF, 1, cycle++);
+    expect("SPY_SELECT keeps bits 3:0", read_ok(REG_SPY_SELECT, 0xF));
+    evb_model_reg_write(REG_SPY_WORD, 0x12345, 0xF, 1, cycle++);
+    expect("SPY_WORD keeps bits 11:0", read_ok(REG_SPY_WORD, 0x345));
+    evb_model_reg_write(REG_SPY_STATUS, 0xFF, 0xF, 1, cycle++);
+    expect("a write to SPY_STATUS is ignored", evb_model_finish() == 0);
+    evb_model_reg_write(REG_IRQ_ENABLE, 0x1FF, 0xF, 1, cycle++);
+    expect("IRQ_ENABLE has eight causes", read_ok(REG_IRQ_ENABLE, 0xFF));
+    evb_model_reg_write(REG_SPY_MATCH, 1, 0xF, 0, cycle++);
+    expect("a spy write that returns pslverr is reported", evb_model_finish() != 0);
+    restart();
+    expect("SPY_FROZEN is clear before the spy is armed", read_reported(REG_IRQ_STATUS, 0x80));
+
+    /* SPY_CELLS is shadowed and must lie within the buffer */
+    restart();
+    write_reg(REG_SPY_CELLS, 0x1FFFF);
+    expect("SPY_CELLS keeps the full-build width", read_ok(REG_SPY_CELLS, 0xFFFF));
+    expect("SPY_CELLS above the cells sets CFG_INVALID",
+           evb_model_check_read(REG_STATUS, 0x3) == 0 && read_reported(REG_STATUS, 0x1));
+    write_reg(REG_SPY_CELLS, NUM_CELLS);
+    expect("SPY_CELLS of every cell is valid", evb_model_check_read(REG_STATUS, 0x1) == 0);
+
+    /* Once armed, the state registers follow the freeze */
+    restart();
+    evb_model_reg_write(REG_SPY_CTRL, 0x01, 0xF, 1, cycle++);
+    expect("SPY_STATUS ARMED and FROZEN are allowed", read_allowed(REG_SPY_STATUS, 0x3));
+    expect("SPY_STATUS DATA_ERROR and LINK_ERROR are allowed", read_allowed(REG_SPY_STATUS, 0xC));
+    expect("SPY_STATUS TIMEOUT is reported", read_reported(REG_SPY_STATUS, 0x10));
+    expect("SPY_STATUS bit 5 is reported", read_reported(REG_SPY_STATUS, 0x20));
+    expect("SPY_EVENT_INFO with every field is allowed",
+           read_allowed(REG_SPY_EVENT_INFO, 0x1E330FFF));
+    expect("SPY_EVENT_INFO with data_error is reported",
+           read_reported(REG_SPY_EVENT_INFO, 0x01000000));
+    expect("SPY_EVENT_INFO bit 15 is reported", read_reported(REG_SPY_EVENT_INFO, 0x8000));
+    expect("SPY_PORTS within the expected ports is allowed", read_allowed(REG_SPY_PORTS, 0xF0003));
+    expect("SPY_PORTS with a received port not expected is reported",
+           read_reported(REG_SPY_PORTS, 0x30004));
+    expect("SPY_PORTS with a port the build lacks is reported",
+           read_reported(REG_SPY_PORTS, 0x100000));
+    expect("SPY_FRAG_LEN of 32 stored of 40 is allowed", read_allowed(REG_SPY_FRAG_LEN, 0x200028));
+    expect("SPY_FRAG_LEN with more stored than declared is reported",
+           read_reported(REG_SPY_FRAG_LEN, 0x300028));
+    expect("SPY_FRAG_LEN above 4096 words is reported", read_reported(REG_SPY_FRAG_LEN, 0x1001));
+    expect("SPY_FRAG_INFO of 256 cells is allowed", read_allowed(REG_SPY_FRAG_INFO, (int)0x801F0FFFu));
+    expect("SPY_FRAG_INFO of 257 cells is reported", read_reported(REG_SPY_FRAG_INFO, (int)0x80800000u));
+    expect("SPY_FRAG_INFO bit 21 is reported", read_reported(REG_SPY_FRAG_INFO, 0x200000));
+    expect("SPY_DATA may hold any word", read_allowed(REG_SPY_DATA, (int)0xFFFFFFFFu));
+    expect("SPY_FROZEN may be set once armed", evb_model_check_read(REG_IRQ_STATUS, 0x80) == 0);
+    expect("SPY_CHARGED is 0 while drained", read_ok(REG_SPY_CHARGED, 0));
+    monitor_event(0, 40, 0xF, 0);
+    expect("SPY_CHARGED up to SPY_CELLS is allowed under traffic",
+           read_allowed(REG_SPY_CHARGED, NUM_CELLS / 8));
+    expect("SPY_CHARGED above SPY_CELLS is reported",
+           read_reported(REG_SPY_CHARGED, NUM_CELLS / 8 + 1));
+    emit(0, &primary);
+
+    /* A data read that ends without an error moves SPY_WORD */
+    evb_model_reg_write(REG_SPY_WORD, 7, 0xF, 1, cycle++);
+    evb_model_reg_read(REG_SPY_DATA, 0, 1);
+    expect("SPY_WORD holds after a data read with pslverr", read_ok(REG_SPY_WORD, 7));
+    evb_model_reg_read(REG_SPY_DATA, 0x1234, 0);
+    evb_model_reg_expect(REG_SPY_WORD, &value, &exact);
+    expect("SPY_WORD is not exact after a data read", !exact && value == 8);
+    expect("SPY_WORD above 12 bits is reported", read_reported(REG_SPY_WORD, 0x1000));
+
+    /* A miss needs an arming that can match */
+    evb_model_finish();
+    expect("SPY_MISSES of an armed spy is not exact", read_allowed(REG_SPY_MISSES, 3));
+    restart();
+    evb_model_reg_write(REG_SPY_CTRL, 0x31, 0xF, 1, cycle++);
+    monitor_event(0, 41, 0xF, 0);
+    emit(1, &primary);
+    evb_model_finish();
+    expect("SPY_MISSES is 0 with mode 3", read_ok(REG_SPY_MISSES, 0));
+    evb_model_reg_write(REG_SPY_CTRL, 0x02, 0xF, 1, cycle++);
+    evb_model_reg_write(REG_IRQ_STATUS, 0x80, 0xF, 1, cycle++);
+    expect("SPY_FROZEN is clear after a disarm and a clear", read_reported(REG_IRQ_STATUS, 0x80));
+
+    /* A frozen event is in flight */
+    restart();
+    evb_model_reg_write(REG_SPY_CTRL, 0x01, 0xF, 1, cycle++);
+    evb_model_spy_frozen(1);
+    evb_model_reg_write(0x104, 0, 0xF, 0, cycle++);
+    evb_model_reg_write(0x004, 1, 0xF, 0, cycle++);
+    evb_model_spy_frozen(0);
+    expect("writes rejected while frozen are allowed", evb_model_finish() == 0);
+    evb_model_reg_write(0x104, 1, 0xF, 1, cycle++);
+    evb_model_drained(cycle++);
+    expect("a write accepted after the release is allowed", evb_model_finish() == 0);
+    evb_model_reg_write(0x104, 1, 0xF, 0, cycle++);
+    expect("a write rejected once drained again is reported", evb_model_finish() != 0);
+    restart();
+    evb_model_spy_frozen(1);
+    evb_model_reg_write(0x104, 0, 0xF, 1, cycle++);
+    expect("a shadowed write accepted while frozen is reported", evb_model_finish() != 0);
+    restart();
+    evb_model_spy_frozen(1);
+    evb_model_reg_write(0x004, 1, 0xF, 1, cycle++);
+    expect("a run start accepted while frozen is reported", evb_model_finish() != 0);
+    restart();
+    evb_model_spy_frozen(1);
+    evb_model_reg_write(REG_SPY_CTRL, 0x04, 0xF, 1, cycle++);
+    evb_model_reg_write(REG_SPY_SELECT, 2, 0xF, 1, cycle++);
+    expect("spy writes are taken while frozen", evb_model_finish() == 0);
+    evb_model_reset();
+    expect("reset clears the spy registers",
+           read_ok(REG_SPY_SELECT, 0) && read_ok(REG_SPY_STATUS, 0) &&
+               read_ok(REG_SPY_EVENT_INFO, 0));
+}
+
+/* Send one event on the ports of mask, of class 0 with BCID 7 */
+static void spy_send(uint32_t id, uint32_t ports, uint32_t length, const fragment **list)
+{
+    int port;
+
+    for (port = 0; port < NUM_PORTS; port++) {
+        list[port] = NULL;
+        if ((ports >> port) & 1) {
+            make_fragment(&parts[port], 0, id, 7, length + (uint32_t)port,
+                          id * 16 + (uint32_t)port);
+            send(port, &parts[port]);
+            list[port] = &parts[port];
+        }
+    }
+}
+
+/* The event answers agree with a hand-built fragment on one port */
+static int spy_frag_is(uint32_t id, int port, const fragment *part, uint32_t stored,
+                       uint32_t flags)
+{
+    uint32_t length = (part->words[2] >> 16) & 0x1FFF;
+    int len_word;
+    int info_word;
+    uint32_t word;
+
+    if (!evb_model_spy_frag((int)id, port, &len_word, &info_word)) {
+        return 0;
+    }
+    if ((uint32_t)len_word != (length | stored << 16) ||
+        (uint32_t)info_word != ((part->words[2] & 0xFFF) | flags << 16 | ((stored + 15) / 16) << 23)) {
+        return 0;
+    }
+    for (word = 0; word < stored; word++) {
+        int value;
+        int fault;
+
+        if (!evb_model_spy_word((int)id, port, (int)word, &value, &fault) || fault ||
+            (uint32_t)value != part->words[3 + word]) {
+            return 0;
+        }
+    }
+    return 1;
+}
+
+static int spy_event_is(uint32_t id, uint32_t info, uint32_t ports)
+{
+    int got_info;
+    int got_ports;
+
+    return evb_model_spy_event((int)id, &got_info, &got_ports) && (uint32_t)got_info == info &&
+           (uint32_t)got_ports == ports;
+}
+
+static void test_spy_events(void)
+{
+    const fragment *list[NUM_PORTS];
+    int value;
+    int fault;
+    int len_word;
+    int info_word;
+    uint32_t id;
+    int good;
+
+    /* An event answers before and after its primary is sent */
+    restart();
+    printf("test_model: spy events\n");
+    spy_send(500, 0xF, 40, list);
+    expect("a held event answers", spy_event_is(500, 7, 0xF000F));
+    expect("a held fragment answers with its words", spy_frag_is(500, 1, &parts[1], 41, 0));
+    encode_event(&out, 0, 0, 500, 7, list, 0xF, 0, 32);
+    expect("the event is sent", emit(0, &out) == 0);
+    expect("a sent event answers", spy_event_is(500, 7, 0xF000F));
+    expect("a sent fragment answers with its words", spy_frag_is(500, 3, &parts[3], 43, 0));
+    expect("a word past the stored words has no answer",
+           !evb_model_spy_word(500, 3, 43, &value, &fault) && value == 0 && fault == 0);
+    expect("an unknown event has no answer", !evb_model_spy_event(501, &value, &fault));
+    expect("mode 0 matches the ID", evb_model_spy_match(0, 500, 500));
+    expect("mode 0 with another ID does not match", !evb_model_spy_match(0, 501, 500));
+    expect("mode 1 matches the class", evb_model_spy_match(1, 4, 500));
+    expect("mode 1 with another class does not match", !evb_model_spy_match(1, 1, 500));
+    expect("mode 2 matches the destination", evb_model_spy_match(2, 0, 500));
+    expect("mode 2 with another destination does not match", !evb_model_spy_match(2, 2, 500));
+    expect("mode 3 matches nothing", !evb_model_spy_match(3, 0, 500));
+    expect("an unknown event matches nothing", !evb_model_spy_match(0, 777, 777));
+
+    /* Ports without a fragment, flags and the event status */
+    restart();
+    write_reg(REG_CLASS0_FRAG_MAX, 2);
+    make_fragment(&parts[0], 0, 600, 7, 20, 1);
+    make_fragment(&parts[2], 0, 600, 9, 40, 2);
+    parts[2].words[parts[2].count - 1] ^= 1;
+    send(0, &parts[0]);
+    send(2, &parts[2]);
+    expect("a held partial event shows its flags and ports",
+           spy_event_is(600, 7 | 0x1Eu << 24, 0xF0005));
+    expect("a port without a fragment has no answer",
+           !evb_model_spy_frag(600, 1, &len_word, &info_word) && len_word == 0 &&
+               info_word == 0);
+    expect("a word of a port without a fragment has no answer",
+           !evb_model_spy_word(600, 1, 0, &value, &fault));
+    expect("a truncated fragment answers with its grant",
+           spy_frag_is(600, 2, &parts[2], 32, 0x13));
+    expect("a fragment within its grant answers whole", spy_frag_is(600, 0, &parts[0], 20, 0));
+
+    /* The retention window holds the last 256 primaries */
+    restart();
+    write_reg(REG_CLASS0_EXPECTED, 0x1);
+    good = 1;
+    for (id = 1000; id < 1257; id++) {
+        spy_send(id, 0x1, 3, list);
+        encode_event(&out, (int)(id % 4), 0, id, 7, list, 0x1, 0, 32);
+        good &= emit((int)(id % 4), &out) == 0;
+    }
+    expect("257 events are sent", good);
+    expect("the 257th newest primary is forgotten", !evb_model_spy_event(1000, &value, &fault));
+    expect("the 256th newest primary is kept", spy_event_is(1001, 7 | 1u << 20, 0x10001));
+    expect("the newest primary is kept", spy_event_is(1256, 7, 0x10001));
+
+    /* The newest event of an ID wins */
+    evb_model_finish();
+    write_reg(0x004, 1);
+    make_fragment(&parts[0], 0, 1001, 9, 6, 77);
+    send(0, &parts[0]);
+    expect("a held event of a new run hides the sent one", spy_event_is(1001, 9 | 1u << 20, 0x10001));
+    expect("the held event's words answer", spy_frag_is(1001, 0, &parts[0], 6, 0));
+    list[0] = &parts[0];
+    encode_event(&out, 1, 0, 1001, 9, list, 0x1, 0, 32);
+    expect("the new event is sent", emit(1, &out) == 0);
+    expect("the newest sent event of the ID answers", spy_frag_is(1001, 0, &parts[0], 6, 0));
+    evb_model_reset();
+    expect("reset forgets the sent events", !evb_model_spy_event(1256, &value, &fault));
+
+    /* A least-loaded destination is known once the event has been sent */
+    restart();
+    write_reg(REG_CLASS0_CTRL, 0x19);
+    spy_send(700, 0xF, 4, list);
+    expect("a held least-loaded event shows destination 0", spy_event_is(700, 7, 0xF000F));
+    expect("mode 2 allows any enabled destination before the send",
+           evb_model_spy_match(2, 3, 700) && evb_model_spy_match(2, 1, 700));
+    encode_event(&out, 3, 0, 700, 7, list, 0xF, 0, 32);
+    expect("the least-loaded event is sent", emit(3, &out) == 0);
+    expect("a sent least-loaded event shows its destination", spy_event_is(700, 7 | 3u << 20, 0xF000F));
+    expect("mode 2 then needs that destination",
+           evb_model_spy_match(2, 3, 700) && !evb_model_spy_match(2, 1, 700));
+}
+
+static void test_spy_faults(void)
+{
+    const fragment *list[NUM_PORTS] = {&parts[0], NULL, NULL, NULL};
+    int value;
+    int fault;
+    int ok;
+
+    /* An uncorrectable data word marks its cell */
+    fault_setup(800, 160);
+    printf("test_model: spy faults\n");
+    evb_model_memory_fault(2, 0, 800, 20, 0x5);
+    ok = evb_model_spy_word(800, 0, 20, &value, &fault) && fault == 1 &&
+         (uint32_t)value == (parts[0].words[3 + 20] ^ 0x5);
+    expect("the faulted word reads as stored, fault 1", ok);
+    ok = evb_model_spy_word(800, 0, 31, &value, &fault) && fault == 1 &&
+         (uint32_t)value == parts[0].words[3 + 31];
+    expect("another word of the cell has fault 1 and its own value", ok);
+    ok = evb_model_spy_word(800, 0, 15, &value, &fault) && fault == 0 &&
+         evb_model_spy_word(800, 0, 32, &value, &fault) && fault == 0;
+    expect("words of the cells around it are exact", ok);
+    encode_event(&out, 0, 0, 800, 7, list, 0x1, 0, 32);
+    beat_of(&out, 2 + 20 / 8)[20 % 8] ^= 0x5;
+    beat_of(&out, out.beats - 1)[1] |= 0x01;
+    reseal(&out);
+    expect("the faulted event is sent", emit(0, &out) == 0);
+    ok = evb_model_spy_word(800, 0, 20, &value, &fault) && fault == 1 &&
+         (uint32_t)value == (parts[0].words[3 + 20] ^ 0x5);
+    expect("the sent event keeps the fault", ok);
+    expect("finish after the spy read a faulted event", evb_model_finish() == 0);
+    expect("ECC_UNCORRECTABLE is not exact after the spy read a fault", read_allowed(0x584, 4));
+
+    /* A broken link cuts off the later cells of its chain */
+    fault_setup(801, 160);
+    evb_model_memory_fault(3, 0, 801, 1, 0x3);
+    ok = evb_model_spy_word(801, 0, 5 * 16, &value, &fault) && fault == 2 && value == 0 &&
+         evb_model_spy_word(801, 0, 9 * 16 + 15, &value, &fault) && fault == 2;
+    expect("words of cells 5 and 9 behind the link have fault 2", ok);
+    ok = evb_model_spy_word(801, 0, 1 * 16 + 3, &value, &fault) && fault == 0 &&
+         evb_model_spy_word(801, 0, 3 * 16, &value, &fault) && fault == 0 &&
+         evb_model_spy_word(801, 0, 4 * 16, &value, &fault) && fault == 0 &&
+         evb_model_spy_word(801, 0, 6 * 16, &value, &fault) && fault == 0 &&
+         (uint32_t)value == parts[0].words[3 + 6 * 16];
+    expect("the linked cell and other chains are exact", ok);
+    ok = !evb_model_spy_word(801, 0, 160, &value, &fault) && fault == 0;
+    expect("a word past the fragment has no answer", ok);
+
+    /* A corrected error leaves every word exact */
+    fault_setup(802, 40);
+    evb_model_memory_fault(1, 0, 802, 3, 0x10);
+    ok = evb_model_spy_word(802, 0, 3, &value, &fault) && fault == 0 &&
+         (uint32_t)value == parts[0].words[3 + 3];
+    expect("a corrected word is exact", ok);
+}
+
 int main(void)
 {
     printf("test_model: start\n");
@@ -2359,6 +2741,9 @@ int main(void)
     test_monitor_choice();
     test_monitor_copy();
     test_monitor_faults();
+    test_spy_registers();
+    test_spy_events();
+    test_spy_faults();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
