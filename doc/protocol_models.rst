@@ -13,7 +13,8 @@ smallest sizes at which requests meet on one handle, one set, one table entry,
 one out-of-order place and one jump candidate.
 
 A fourth model, the held event model, checks the holds of events copied for
-monitoring: the copy decision and its charge, the keep bit, the release walk,
+monitoring or frozen by the spy: the copy decision and its charge, the spy's
+match and freeze with its charge, the keep bit, the release, the release walk,
 the charge returns and the handle release.
 
 Running the models
@@ -441,10 +442,10 @@ model-checked.
 Held event model
 ----------------
 
-``evb_hold.m`` models the holds of copied events as messages between the
-monitor path and the hold of the scheduler, the outputs, the buffer, the
-walker and admission. Two handles each carry one event whose cells form one
-chain of two cells, so a chain can break at its one link.
+``evb_hold.m`` models the holds of copied and frozen events as messages
+between the monitor path, the spy, the hold of the scheduler, the outputs,
+the buffer, the walker and admission. Two handles each carry one event whose
+cells form one chain of two cells, so a chain can break at its one link.
 
 When an event closes, it is chosen for monitoring or not. A chosen event is
 then copied, skipped, or only marked monitored because its own destination is
@@ -466,6 +467,32 @@ and returns the whole charge with the cells the walk could not reach. A
 primary done without keep releases the handle. A released handle is free at
 once and can close its next event.
 
+The spy is the second holder. Arm and disarm writes can come at any step. The
+monitor's keep bit is read in the step that takes the primary, and the spy
+matches the primary in a later step, before the primary reads its first
+cell. An armed spy with no frozen event then either freezes the event or lets
+it pass, which stands for both a mismatch and a miss. A freeze needs room
+under ``SPY_CELLS`` and is otherwise a free choice. It takes a spy charge of
+the class maximum event size for the handle, sets the keep bit, clears the
+arming and puts the handle in the frozen register. While the register is
+set, no event freezes and the spy can read any cell of the frozen event,
+also behind a break, because its chain places may already lie past it. An
+arm write in that time leaves the spy armed for the first match after the
+release.
+
+A release write is registered only if an event is frozen in that step, and
+it is judged in a later step, which clears the frozen register. A release
+write in the step of a freeze is therefore ignored. A kept primary owes its
+release walk in the step in which the last of three things is judged: its
+done, the copy done if the copy was pending at the take, and the release if
+the spy froze it. A primary done also judges a registered copy done and
+release of its event, and a release can be judged with the copy done of its
+event, so any two or all three can meet in one step. After a release and a
+new arm, the other handle can freeze while the first still waits for its
+primary and its walk. Each spy charge is kept per handle and returned by the
+walk done of its handle, beside the monitor's charge if the copy's charge
+was kept for the walk.
+
 The link word of a first cell can turn uncorrectable at any step while the
 cell is allocated, so the copy, the primary and the walk of one event may
 each meet the break or not. A reader that meets it stops after the cell whose
@@ -476,35 +503,53 @@ whole model.
 A message that its receiver does not expect fails an assertion (a copy taken
 for an event that holds none, a copy done with no holder, a walk issued for
 an event that is not kept or is still read, a walk done of an event that was
-not kept, a charge returned with none outstanding, a free of a cell that is
-not allocated, and a release of a free handle).
+not kept or holds no charge, a charge returned with none outstanding, a
+second spy charge on one handle, a free of a cell that is not allocated, and
+a release of a free or frozen handle).
 
 It checks:
 
 * reads: no cell is read after its free, and no cell is freed while the copy,
-  the primary or the release walk of its event can still read it;
+  the primary, the frozen spy or the release walk of its event can still read
+  it;
 * cells: when a handle is released, every cell of its event has been freed
   once and returned to its class once, or was left behind a broken link. A
   cell left behind is counted either by its class or in the leak count that
   comes with the charge return, never by both. An allocated cell that its
   class no longer counts is covered by a charge;
-* charges: ``MON_CHARGED`` equals the charges held, the charge of each copy
-  returns exactly once, the leak count equals the cells that release walks
-  left, and no charge is held when the block is drained;
+* charges: ``MON_CHARGED`` and ``SPY_CHARGED`` equal the charges held and stay
+  within ``MON_CELLS`` and ``SPY_CELLS``. The charge of each copy and of each
+  freeze returns exactly once, and the walk done returns the copy's charge
+  exactly when the copy was pending at the take. The allocated cells that no
+  class counts never exceed ``MON_CHARGED`` plus ``SPY_CHARGED``, the leak
+  count equals the cells that release walks left, and no charge is held when
+  the block is drained;
+* walks: a kept event owes its walk exactly when its primary is done, no copy
+  of it is pending and it is not frozen, and never owes a second one;
 * handles: a handle is released exactly once, and only after its primary is
-  done, its copy has finished, its walk is done and its hold flags are clear;
+  done, its copy has finished, its release is judged, its walk is done and
+  its hold flags and charges are clear;
 * progress: in the run without reset, no state is left without an enabled
-  rule, and from every state a state can be reached in which no hold, walk or
-  charge is left (a ``liveness`` property).
+  rule, and from every state a state can be reached in which no hold, freeze,
+  walk or charge is left (a ``liveness`` property).
 
 A take that meets a copy done in its register, a kept primary done before its
 copy, two copies waiting, both charges held, a walk waiting behind another, a
 leak reported by a walk, cells left by a primary without keep and two broken
-chains before a drain are all reached. This was confirmed with cover
+chains before a drain are all reached. For the spy, a second freeze while the
+walk of the first is owed, both spy charges held, copy and spy charges on one
+handle, a primary kept for the spy alone, a primary done waiting for the
+release or for both holders, a release registered beside a copy done and a
+primary at its end, an arm write while frozen, and the walk of a frozen event
+with a broken chain are reached as well. This was confirmed with cover
 statements in a copy of the model. The checks were also shown to fail with a
 keep bit that is never set, a walk owed at a kept primary done while its copy
 still reads, a walk that reports no leak, a walk done that keeps the charge,
 a judge that ignores the keep bit, and a walk never issued for a broken chain.
+For the spy they fail with a walk owed while the event is frozen, a release
+that owes no walk, a walk done that keeps the spy charge, a freeze that does
+not set the keep bit, a freeze while frozen, a spy charge returned at the
+release, and a walk done that returns the copy's charge for every kept event.
 
 .. list-table:: Held event model sizes
    :header-rows: 1
@@ -519,6 +564,10 @@ a judge that ignores the keep bit, and a walk never issued for a broken chain.
      - 2
    * - Charge
      - 2 cells, with ``MON_CELLS`` at 4 cells
+   * - Spy charge
+     - 2 cells, with ``SPY_CELLS`` at 4 cells, so both handles can hold one
+   * - Spy
+     - 1 frozen register, with arm, disarm and release writes at any step
    * - Outputs
      - 2 and ``MON_DEST``
    * - Walker
@@ -542,13 +591,23 @@ The held event model leaves out the following:
   class ledgers beyond the credit of each cell;
 * discard walks, which share the walker, and late fragments;
 * a break at any link but the first, and the drain itself, which is taken as
-  reached whenever both handles are free.
+  reached whenever both handles are free;
+* the match itself. ``MODE``, ``SPY_MATCH``, the pool and headroom terms of
+  the spy's room and the copies charged in the same cycle are free choices,
+  so the model does not check which event freezes or that a miss is counted
+  in ``SPY_MISSES``, nor the record registers or the interrupt;
+* the spy's reads in detail. Its chain places, its last cell and the wait
+  limit are not modelled, and a read is taken as done within its register
+  access, so a read still waiting for a slot when its access ends at the
+  wait limit is not covered (see the open points);
+* the timing from the take to the match. Any number of steps can fall
+  between them, which covers the one cycle of the design and more.
 
 Decisions
 ~~~~~~~~~
 
-The held event model found no counterexample. These points were decided to
-write it and must also go into the specification.
+These points were decided to write the held event model and must also go
+into the specification.
 
 * A primary starts, for the keep bit, when the scheduler dispatches it. A
   copy that finishes in that cycle is judged after the keep bit is read.
@@ -564,9 +623,83 @@ write it and must also go into the specification.
 * A kept primary done that meets a copy done in its register owes the walk,
   and the judge of that copy done owes none, so every hold has one walk.
 * Owed release walks are issued one at a time in any order.
+* A copy done returns its charge whole only if the primary has not been
+  taken. The keep bit does not decide it, because for a spy match it is
+  complete only a cycle after the take (see the counterexample below).
+* A primary kept for the spy alone, whose copy finished before the take or
+  that has no copy, gets a release walk that returns the spy charge only.
+* A ``RELEASE`` write is qualified by ``FROZEN`` in the cycle of the write,
+  so a release registered while no event is frozen can never end a later
+  freeze.
+* The frozen spy can read any cell of its event until the release is judged,
+  so a kept primary done before the release owes no walk until then.
+* The spy charge is owed per handle and returns with the walk done of that
+  handle, so two spy charges can be held after a release and a new arm.
 
-Open point
-~~~~~~~~~~
+Counterexample
+~~~~~~~~~~~~~~
+
+**Copy done between the take and the match.** A run with the whole return
+of a copy done decided by the keep bit, and the keep bit completed in the
+match step, failed the check that the allocated cells no class counts are
+covered by the charges. That is one reading of *Brandenburg-EVB design*,
+section Spy path, which says that a copy done judged before the spy's match
+returns its charge whole:
+
+#. Handle 1 closes, is chosen and copied. The copy's charge is taken and the
+   holder flag set.
+#. The primary is taken while the holder flag is set, so it is to be kept
+   for the copy.
+#. The copy reads both cells, and its done is registered and judged before
+   the spy's match. The keep bit is not yet complete, so the charge returns
+   whole.
+#. The spy does not match, and the primary reads both cells with keep and
+   credits them to the class.
+
+Both cells are then allocated and counted by no class and no charge, so
+admission can hand them out twice, and the walk done would later return the
+same charge a second time. The sentence in the design holds only for a copy
+done judged before the take. Decision: the whole return is decided by the
+take, as *Brandenburg-EVB design*, section Monitor path, states, and a copy
+done judged between the take and the match keeps its charge for the walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected outcome
+   * - Copy done between the take and the match
+     - Class with ``MON_PRESCALE`` 1, ``MON_DEST`` idle, the spy armed in
+       ``MODE`` 3 and then in ``MODE`` 0 on the event's ID. Stall the
+       primary's destination until the copy is nearly sent, then release it
+       so that the dispatch falls in each of the 4 cycles around the copy's
+       last beat.
+     - Whenever the primary is kept, ``MON_CHARGED`` stays up until its
+       cells are freed after both sends (and the release, when frozen), and
+       falls once. No cell is freed twice or leaked, and the shared pool is
+       whole when the block drains.
+   * - Second freeze before the first walk
+     - Spy armed in ``MODE`` 2 on a stalled destination. Freeze event A,
+       release it, arm again and freeze event B while A waits at the
+       stalled output. Release B, then unstall the output.
+     - ``SPY_CHARGED`` holds both charges while A waits and falls by one
+       charge as the cells of each event are freed. A's release does not
+       free B's cells, and B stays readable until its own release.
+   * - Release with both dones
+     - Copied event frozen by the spy. Write ``RELEASE`` so that it falls in
+       the cycle of the primary's last beat and of the copy's last beat, and
+       in each order around them.
+     - The cells are freed once after the last of the three, and both
+       ``MON_CHARGED`` and ``SPY_CHARGED`` fall by one charge then.
+   * - Release that meets a freeze
+     - Spy armed, a matching event dispatched in the cycle of a ``RELEASE``
+       write with no event frozen.
+     - The release is ignored and the event stays frozen until the next
+       ``RELEASE``.
+
+Open points
+~~~~~~~~~~~
 
 * **Start of a primary.** *Brandenburg-EVB interface specification*, section
   Monitoring copies, decides between freeing and keeping by whether the copy
@@ -578,6 +711,17 @@ Open point
   later charge return and the second count of a link word that this brings.
   The specification should name the dispatch, or say that the outcome is
   free while the primary waits at its output.
+* **Cycle of the monitor's keep bit.** *Brandenburg-EVB design*, section
+  Monitor path, reads the keep bit one cycle after the take, and section Spy
+  path places that read in the take cycle, a cycle before the spy's match.
+  The model reads it in the take step. Either is safe only with the whole
+  return decided by the take, and the two sections should agree.
+* **Spy read at the wait limit.** *Brandenburg-EVB design*, section Spy path,
+  drops a spy read that returns after its access has ended at the wait limit.
+  A read that is still waiting for a slot then could be granted after a
+  ``RELEASE`` write, once the walk has freed its cell. Its data is dropped,
+  but its ECC check could count an error of a reallocated cell. The wait
+  limit should also withdraw a read that has not been granted.
 
 Results
 -------
@@ -616,14 +760,14 @@ message model are the closest to the five-minute limit.
      - 163 s
      - no error
    * - evb_hold, with reset
-     - 16,603
-     - 72,893
-     - 1 s
+     - 429,736
+     - 2,722,645
+     - 15 s
      - no error
    * - evb_hold, without reset
-     - 16,603
-     - 56,290
-     - 1 s
+     - 429,736
+     - 2,292,909
+     - 20 s
      - no error
 
 Counterexamples and decisions

@@ -1,10 +1,11 @@
--- Held events of monitoring copies
+-- Held events of monitoring copies and the spy
 
 const
   HANDLE_COUNT: 2;
   CELL_COUNT: 2;
   PLACE_COUNT: 2;
   MON_CELLS: 4;
+  SPY_CELLS: 4;
   STRAND_LIMIT: 2;
   WITH_RESET: 1;
 
@@ -15,11 +16,12 @@ type
   place_index_t: 0..PLACE_COUNT-1;
   place_count_t: 0..PLACE_COUNT;
   charge_count_t: 0..MON_CELLS;
+  spy_charge_count_t: 0..SPY_CELLS;
   strand_count_t: 0..STRAND_LIMIT;
 
   event_state_t: enum {EVENT_FREE, EVENT_SENDING};
   choice_state_t: enum {CHOICE_NONE, CHOICE_PENDING, CHOICE_SETTLED};
-  primary_state_t: enum {PRIMARY_WAITING, PRIMARY_READING, PRIMARY_DONE};
+  primary_state_t: enum {PRIMARY_WAITING, PRIMARY_TAKEN, PRIMARY_READING, PRIMARY_DONE};
   copy_state_t: enum {COPY_NONE, COPY_QUEUED, COPY_READING, COPY_DONE_SENT, COPY_FINISHED};
   walk_state_t: enum {WALK_NONE, WALK_OWED, WALK_ISSUED, WALK_RUNNING};
   cell_state_t: enum {CELL_USED, CELL_FREED, CELL_STRANDED};
@@ -41,10 +43,12 @@ type
     copy_position: position_t;
     holder: boolean;
     kept: boolean;
+    copy_kept: boolean;
     primary_done: boolean;
     walk: walk_state_t;
     walk_position: position_t;
     charged: boolean;
+    spy_charged: boolean;
     broken: boolean;
     cell: array [cell_index_t] of cell_rec_t;
   end;
@@ -58,6 +62,11 @@ var
   handle: array [handle_t] of handle_rec_t;
   queue: queue_t;
   mon_charged: charge_count_t;
+  spy_armed: boolean;
+  spy_frozen: boolean;
+  frozen_handle: handle_t;
+  release_sent: boolean;
+  spy_charged: spy_charge_count_t;
   leaked_count: strand_count_t;
   stranded: strand_count_t;
   stranded_reported: strand_count_t;
@@ -73,6 +82,11 @@ begin
   queue.count := 0;
   undefine queue.entry;
   mon_charged := 0;
+  spy_armed := false;
+  spy_frozen := false;
+  undefine frozen_handle;
+  release_sent := false;
+  spy_charged := 0;
   leaked_count := 0;
   stranded := 0;
   stranded_reported := 0;
@@ -88,7 +102,7 @@ end;
 
 function primary_may_read(h: handle_t; i: cell_index_t): boolean;
 begin
-  return handle[h].primary = PRIMARY_WAITING
+  return handle[h].primary = PRIMARY_WAITING | handle[h].primary = PRIMARY_TAKEN
        | (handle[h].primary = PRIMARY_READING & handle[h].primary_position <= i);
 end;
 
@@ -96,6 +110,16 @@ function walk_may_read(h: handle_t; i: cell_index_t): boolean;
 begin
   return handle[h].walk = WALK_OWED | handle[h].walk = WALK_ISSUED
        | (handle[h].walk = WALK_RUNNING & handle[h].walk_position <= i);
+end;
+
+-- Frozen spy reads any cell of its event, its places kept past a later break
+
+function spy_holds(h: handle_t): boolean;
+begin
+  if spy_frozen then
+    return frozen_handle = h;
+  end;
+  return false;
 end;
 
 -- Cell frees, with held frees returning nothing to the class
@@ -111,6 +135,7 @@ begin
     handle[h].cell[i].credited := true;
   end;
   assert !copy_may_read(h, i) "free of a cell the copy may still read";
+  assert !spy_holds(h) "free of a cell the frozen spy may still read";
   handle[h].cell[i].state := CELL_FREED;
 end;
 
@@ -128,16 +153,58 @@ begin
   mon_charged := mon_charged - CELL_COUNT;
 end;
 
+procedure return_spy_charge(h: handle_t);
+begin
+  assert handle[h].spy_charged "spy charge returned with none outstanding";
+  handle[h].spy_charged := false;
+  spy_charged := spy_charged - CELL_COUNT;
+end;
+
+-- Owe the release walk once the primary and both holders are done
+
+procedure owe_walk(h: handle_t);
+begin
+  if handle[h].primary_done & !handle[h].holder & !spy_holds(h) then
+    assert handle[h].walk = WALK_NONE "second release walk owed";
+    handle[h].primary_done := false;
+    handle[h].walk := WALK_OWED;
+  end;
+end;
+
+-- Judge a registered copy done or release
+
+procedure judge_copy_done(h: handle_t);
+begin
+  assert handle[h].copy = COPY_DONE_SENT & handle[h].holder "copy done of an event with no holder";
+  handle[h].holder := false;
+  handle[h].copy := COPY_FINISHED;
+  if handle[h].primary = PRIMARY_WAITING then
+    return_charge(h);
+  else
+    assert handle[h].copy_kept "copy finished after a primary not kept for it started";
+  end;
+end;
+
+procedure judge_release();
+begin
+  assert spy_frozen & release_sent "release judged with no event frozen";
+  spy_frozen := false;
+  release_sent := false;
+  undefine frozen_handle;
+end;
+
 procedure release_handle(h: handle_t);
 begin
   assert handle[h].state = EVENT_SENDING "release of a free handle";
   assert handle[h].primary = PRIMARY_DONE "handle released before its primary is done";
   assert handle[h].copy = COPY_NONE | handle[h].copy = COPY_FINISHED
          "handle released while its copy waits or is sent";
-  assert !handle[h].holder & !handle[h].kept & !handle[h].primary_done
+  assert !handle[h].holder & !handle[h].kept & !handle[h].copy_kept & !handle[h].primary_done
          "handle released with hold flags set";
   assert handle[h].walk = WALK_NONE "handle released before its release walk";
   assert !handle[h].charged "handle released with its charge outstanding";
+  assert !handle[h].spy_charged "handle released with its spy charge outstanding";
+  assert !spy_holds(h) "handle released while frozen";
   assert !handle[h].monitored "handle released with its monitored flag set";
 
   -- Account for every cell of the event
@@ -172,6 +239,38 @@ begin
   for h: handle_t do
     if handle[h].state = EVENT_SENDING & handle[h].charged then
       n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function spy_charge_count(): spy_charge_count_t;
+var n: spy_charge_count_t;
+begin
+  n := 0;
+  for h: handle_t do
+    if handle[h].state = EVENT_SENDING & handle[h].spy_charged then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Count the allocated cells that no class counts
+
+function held_count(): 0..HANDLE_COUNT * CELL_COUNT;
+var n: 0..HANDLE_COUNT * CELL_COUNT;
+begin
+  n := 0;
+  for h: handle_t do
+    if handle[h].state = EVENT_SENDING then
+      for i: cell_index_t do
+        if handle[h].cell[i].credited
+           & (handle[h].cell[i].state = CELL_USED
+              | (handle[h].cell[i].state = CELL_STRANDED & !handle[h].cell[i].reported)) then
+          n := n + 1;
+        end;
+      end;
     end;
   end;
   return n;
@@ -213,10 +312,55 @@ rule "drain sweep"
 ==>
 begin
   assert leaked_count = stranded_reported "leak count differs from the cells the walks left";
-  assert mon_charged = 0 "charges outstanding while drained";
+  assert mon_charged = 0 & spy_charged = 0 "charges outstanding while drained";
   leaked_count := 0;
   stranded := 0;
   stranded_reported := 0;
+end;
+
+-- Spy register writes, one access at a time
+
+rule "arm write"
+  !spy_armed
+==>
+begin
+  spy_armed := true;
+end;
+
+rule "disarm write"
+  spy_armed
+==>
+begin
+  spy_armed := false;
+end;
+
+-- Release write is ignored unless an event was frozen before it
+
+rule "release write"
+  !release_sent
+==>
+begin
+  if spy_frozen then
+    release_sent := true;
+  end;
+end;
+
+-- Release judged alone, or with the copy done of the frozen event
+
+ruleset with_copy: boolean do
+rule "release judged"
+  release_sent
+  & (!with_copy | handle[frozen_handle].copy = COPY_DONE_SENT)
+==>
+var h: handle_t;
+begin
+  h := frozen_handle;
+  judge_release();
+  if with_copy then
+    judge_copy_done(h);
+  end;
+  owe_walk(h);
+end;
 end;
 
 ruleset h: handle_t do
@@ -242,9 +386,11 @@ begin
   handle[h].copy := COPY_NONE;
   handle[h].holder := false;
   handle[h].kept := false;
+  handle[h].copy_kept := false;
   handle[h].primary_done := false;
   handle[h].walk := WALK_NONE;
   handle[h].charged := false;
+  handle[h].spy_charged := false;
   handle[h].broken := false;
   for i: cell_index_t do
     handle[h].cell[i].state := CELL_USED;
@@ -296,7 +442,33 @@ rule "primary take"
 ==>
 begin
   handle[h].kept := handle[h].holder;
+  handle[h].copy_kept := handle[h].holder;
   handle[h].monitored := false;
+  handle[h].primary := PRIMARY_TAKEN;
+end;
+
+-- Spy match a step after the take, before the output issues a read
+
+rule "primary dispatch"
+  handle[h].state = EVENT_SENDING & handle[h].primary = PRIMARY_TAKEN
+==>
+begin
+  handle[h].primary := PRIMARY_READING;
+  handle[h].primary_position := 0;
+end;
+
+rule "spy freeze"
+  handle[h].state = EVENT_SENDING & handle[h].primary = PRIMARY_TAKEN
+  & spy_armed & !spy_frozen & spy_charged + CELL_COUNT <= SPY_CELLS
+==>
+begin
+  assert !handle[h].spy_charged "second spy charge on one handle";
+  handle[h].spy_charged := true;
+  spy_charged := spy_charged + CELL_COUNT;
+  handle[h].kept := true;
+  spy_armed := false;
+  spy_frozen := true;
+  frozen_handle := h;
   handle[h].primary := PRIMARY_READING;
   handle[h].primary_position := 0;
 end;
@@ -338,32 +510,33 @@ begin
   end;
 end;
 
--- Primary done reaches the hold
+-- Primary done reaches the hold, with a registered copy done and release
 
+ruleset with_release: boolean do
 rule "primary done"
   handle[h].state = EVENT_SENDING & handle[h].primary = PRIMARY_READING
   & handle[h].primary_position = CELL_COUNT
+  & (!with_release | (release_sent & frozen_handle = h))
 ==>
 begin
   handle[h].primary := PRIMARY_DONE;
   undefine handle[h].primary_position;
   if handle[h].kept then
     assert handle[h].walk = WALK_NONE "primary done with a walk owed";
-
-    -- Judge a copy done of the same cycle with it
     if handle[h].copy = COPY_DONE_SENT then
-      handle[h].holder := false;
-      handle[h].copy := COPY_FINISHED;
+      judge_copy_done(h);
     end;
-    if !handle[h].holder then
-      handle[h].walk := WALK_OWED;
-    else
-      handle[h].primary_done := true;
+    if with_release then
+      judge_release();
     end;
+    handle[h].primary_done := true;
+    owe_walk(h);
   else
     assert !handle[h].holder "primary done without keep while a copy holds the event";
+    assert !spy_holds(h) "primary done without keep while the spy holds the event";
     release_handle(h);
   end;
+end;
 end;
 
 -- Copy taken at the head of the monitor queue frees its place
@@ -417,19 +590,8 @@ rule "copy done judged"
   handle[h].state = EVENT_SENDING & handle[h].copy = COPY_DONE_SENT
 ==>
 begin
-  assert handle[h].holder "copy done of an event with no holder";
-  handle[h].holder := false;
-  handle[h].copy := COPY_FINISHED;
-  if handle[h].kept then
-    if handle[h].primary_done then
-      handle[h].primary_done := false;
-      assert handle[h].walk = WALK_NONE "second release walk owed";
-      handle[h].walk := WALK_OWED;
-    end;
-  else
-    assert handle[h].primary = PRIMARY_WAITING "copy finished after an unkept primary started";
-    return_charge(h);
-  end;
+  judge_copy_done(h);
+  owe_walk(h);
 end;
 
 -- Hold issues one owed walk at a time, held until the walker takes it
@@ -439,8 +601,8 @@ rule "walk issue"
   & !exists k: handle_t do handle[k].state = EVENT_SENDING & handle[k].walk = WALK_ISSUED end
 ==>
 begin
-  assert handle[h].kept & handle[h].primary = PRIMARY_DONE
-         & handle[h].copy = COPY_FINISHED "release walk of an event still read";
+  assert handle[h].kept & handle[h].primary = PRIMARY_DONE & !handle[h].holder
+         & !spy_holds(h) "release walk of an event still read";
   handle[h].walk := WALK_ISSUED;
 end;
 
@@ -476,7 +638,7 @@ begin
   end;
 end;
 
--- Walk done releases the handle and returns the whole charge with the leak
+-- Walk done releases the handle and returns each charge whole with the leak
 
 rule "walk done"
   handle[h].state = EVENT_SENDING & handle[h].walk = WALK_RUNNING
@@ -489,8 +651,16 @@ begin
       leaked_count := leaked_count + 1;
     end;
   end;
-  return_charge(h);
+  assert handle[h].charged = handle[h].copy_kept "copy charge not kept for the walk";
+  assert handle[h].charged | handle[h].spy_charged "release walk with no charge";
+  if handle[h].charged then
+    return_charge(h);
+  end;
+  if handle[h].spy_charged then
+    return_spy_charge(h);
+  end;
   handle[h].kept := false;
+  handle[h].copy_kept := false;
   handle[h].walk := WALK_NONE;
   undefine handle[h].walk_position;
   release_handle(h);
@@ -512,7 +682,36 @@ end;
 -- Invariants
 
 invariant "charge count matches the charges held"
-  mon_charged = CELL_COUNT * charge_count();
+  mon_charged = CELL_COUNT * charge_count()
+  & spy_charged = CELL_COUNT * spy_charge_count();
+
+invariant "charges within their caps"
+  mon_charged <= MON_CELLS & spy_charged <= SPY_CELLS;
+
+invariant "held cells within the charges in use"
+  held_count() <= mon_charged + spy_charged;
+
+invariant "frozen event is kept and charged"
+  spy_frozen
+  -> (handle[frozen_handle].state = EVENT_SENDING & handle[frozen_handle].kept
+      & handle[frozen_handle].spy_charged & handle[frozen_handle].walk = WALK_NONE
+      & handle[frozen_handle].primary != PRIMARY_WAITING
+      & handle[frozen_handle].primary != PRIMARY_TAKEN);
+
+invariant "release registered only while frozen"
+  release_sent -> spy_frozen;
+
+invariant "spy charge only on a kept event"
+  forall h: handle_t do
+    (handle[h].state = EVENT_SENDING & handle[h].spy_charged) -> handle[h].kept
+  end;
+
+invariant "walk owed exactly when the primary and both holders are done"
+  forall h: handle_t do
+    (handle[h].state = EVENT_SENDING & handle[h].kept)
+    -> ((handle[h].walk != WALK_NONE)
+        = (handle[h].primary = PRIMARY_DONE & !handle[h].holder & !spy_holds(h)))
+  end;
 
 invariant "holder only while the copy is in flight"
   forall h: handle_t do
@@ -529,7 +728,7 @@ invariant "credited cells are covered by the charge"
          ((handle[h].cell[i].state = CELL_USED
            | (handle[h].cell[i].state = CELL_STRANDED & !handle[h].cell[i].reported))
           & handle[h].cell[i].credited)
-         -> handle[h].charged
+         -> (handle[h].charged | handle[h].spy_charged)
        end
   end;
 
@@ -547,6 +746,7 @@ liveness "every hold ends"
   | forall h: handle_t do
       handle[h].state = EVENT_FREE
       | (!handle[h].holder & !handle[h].kept & handle[h].walk = WALK_NONE
-         & !handle[h].charged & handle[h].copy != COPY_QUEUED
+         & !handle[h].charged & !handle[h].spy_charged & !spy_holds(h)
+         & handle[h].copy != COPY_QUEUED
          & handle[h].copy != COPY_READING & handle[h].copy != COPY_DONE_SENT)
     end;
