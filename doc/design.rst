@@ -830,24 +830,23 @@ The spy is the second holder of held events. Its pieces are:
    * - ``evb_csr``
      - The spy's registers, the wait states of its reads and ``SPY_MISSES``.
 
-The match needs the event ID, which the dispatch reads from the record
-memory in the cycle after the take, so the spy matches in that read cycle
-and not in the take cycle where the monitor's keep bit is read. The record
-is offered to its output in the read cycle, and the spy's match is ORed
-into its ``keep`` bit there, before the output can issue a read. The match
-compares the ID, class or destination of the read record with the arming
-registers, and the class maximum event size of the record's class with
-``spy_room_i`` less the charges of the copies whose decision falls in the
-same cycle, all from registers and in parallel. The monitor's choice is
+The match needs the event ID, which the record memory returns one cycle
+after the monitor's keep bit is read, so the spy matches in that read cycle.
+The record is offered to its output in the read cycle, and the spy's match
+is ORed into its ``keep`` bit there, before the output can issue a read. The
+match compares the ID, class or destination of the read record with the
+arming registers, and the class maximum event size of the record's class
+with ``spy_room_i`` less the charges of the copies whose decision falls in
+the same cycle, all from registers and in parallel. The monitor's choice is
 registered a cycle before its decision, with its charge, so the copies that
 can be charged in the cycle are known early, and only their valid bits come
-late. A match that fits raises
-``spy_charge_valid_o`` with the size and the freeze to the hold and to
-``evb_spy``. A match that does not fit raises ``spy_miss_o`` and leaves the
-spy armed. A primary kept only for the spy is therefore marked kept one
-cycle later than one kept for a copy, which changes nothing for the copy's
-done: a copy done judged before the spy's match returns its charge whole,
-and the primary is kept for the spy alone.
+late. A match that fits raises ``spy_charge_valid_o`` with the size and the
+freeze to the hold and to ``evb_spy``. A match that does not fit raises
+``spy_miss_o`` and leaves the spy armed. A primary kept only for the spy is
+therefore marked kept one cycle later than one kept for a copy. The copy's
+own keep is still decided when the monitor's keep bit is read: a copy done
+judged before that returns its charge whole, and one judged after it finds
+the primary kept for the copy, whether or not the spy then matches.
 
 The hold keeps the frozen handle in a register, since the spy holds one
 event at a time. After a release and a new arming, though, a second event
