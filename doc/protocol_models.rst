@@ -642,9 +642,8 @@ Counterexample
 **Copy done between the take and the match.** A run with the whole return
 of a copy done decided by the keep bit, and the keep bit completed in the
 match step, failed the check that the allocated cells no class counts are
-covered by the charges. That is one reading of *Brandenburg-EVB design*,
-section Spy path, which says that a copy done judged before the spy's match
-returns its charge whole:
+covered by the charges. That is the reading in which the spy's later match
+completes the keep bit on which a copy done is judged:
 
 #. Handle 1 closes, is chosen and copied. The copy's charge is taken and the
    holder flag set.
@@ -658,10 +657,10 @@ returns its charge whole:
 
 Both cells are then allocated and counted by no class and no charge, so
 admission can hand them out twice, and the walk done would later return the
-same charge a second time. The sentence in the design holds only for a copy
-done judged before the take. Decision: the whole return is decided by the
-take, as *Brandenburg-EVB design*, section Monitor path, states, and a copy
-done judged between the take and the match keeps its charge for the walk.
+same charge a second time. Decision: the whole return is decided when the
+monitor's keep bit is read, as *Brandenburg-EVB design*, sections Monitor
+path and Spy path, state, and a copy done judged between that read and the
+match keeps its charge for the walk.
 
 .. list-table::
    :header-rows: 1
@@ -701,21 +700,6 @@ done judged between the take and the match keeps its charge for the walk.
 Open points
 ~~~~~~~~~~~
 
-* **Start of a primary.** *Brandenburg-EVB interface specification*, section
-  Monitoring copies, decides between freeing and keeping by whether the copy
-  finished before the primary started, but does not say which port event
-  starts a primary. The design reads the keep bit at the dispatch, and an
-  output takes up to 4 events ahead of their headers, so the first beat of a
-  primary can come well after that. A test that sees the copy's last beat
-  before the primary's first beat must still accept a kept primary, with the
-  later charge return and the second count of a link word that this brings.
-  The specification should name the dispatch, or say that the outcome is
-  free while the primary waits at its output.
-* **Cycle of the monitor's keep bit.** *Brandenburg-EVB design*, section
-  Monitor path, reads the keep bit one cycle after the take, and section Spy
-  path places that read in the take cycle, a cycle before the spy's match.
-  The model reads it in the take step. Either is safe only with the whole
-  return decided by the take, and the two sections should agree.
 * **Spy read at the wait limit.** *Brandenburg-EVB design*, section Spy path,
   drops a spy read that returns after its access has ended at the wait limit.
   A read that is still waiting for a slot then could be granted after a
