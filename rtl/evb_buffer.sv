@@ -72,6 +72,7 @@ module evb_buffer
   // Read as it moves down the pipeline
   typedef struct packed {
     logic        valid;
+    logic        spy;
     dest_index_t dest;
     cell_addr_t  addr;
     logic        chain_end;
@@ -94,6 +95,7 @@ module evb_buffer
   bank_mask_t read_blocked;
   bank_mask_t grant_banks;
   logic [NumReadSlots-1:0] grant_valid;
+  logic [NumReadSlots-1:0] grant_spy;
   dest_index_t [NumReadSlots-1:0] grant_dest;
   cell_read_t [NumReadSlots-1:0] grant_read;
   read_stage_t [NumReadSlots-1:0] issue_q;
@@ -111,6 +113,7 @@ module evb_buffer
 
   // Read data, then decoded
   logic [NumReadSlots-1:0] code_valid_q;
+  logic [NumReadSlots-1:0] code_spy_q;
   dest_index_t [NumReadSlots-1:0] code_dest_q;
   logic [NumReadSlots-1:0] code_chain_end_q;
   cell_code_t [NumReadSlots-1:0] code_q;
@@ -119,6 +122,7 @@ module evb_buffer
   logic [NumReadSlots-1:0][CodeWords-1:0] word_single;
   logic [NumReadSlots-1:0][CodeWords-1:0] word_double;
   logic [NumReadSlots-1:0] return_valid_q;
+  logic [NumReadSlots-1:0] return_spy_q;
   dest_index_t [NumReadSlots-1:0] return_dest_q;
   cell_return_t [NumReadSlots-1:0] return_q;
   cell_data_t [NumReadSlots-1:0] return_data_q;
@@ -129,12 +133,19 @@ module evb_buffer
   logic [NumDests-1:0][NumReadSlots-1:0] link_hit;
   ecc_stat_t ecc_stat_q;
 
-  // List the banks the egresses ask for, and those of them the reads may be
-  // granted. The writes chosen in this cycle share the bank cycle of these
-  // reads, so they keep out of every bank a read may take, in either lane.
+  // List the banks the egresses and the spy ask for, and those of them the
+  // reads may be granted. The writes chosen in this cycle share the bank
+  // cycle of these reads, so they keep out of every bank a read may take, in
+  // either lane.
   always_comb begin
     request_banks = '0;
     read_banks    = '0;
+    if (spy_rd_valid_i) begin
+      request_banks[spy_rd_i.addr.bank] = 1'b1;
+      if (!read_blocked[spy_rd_i.addr.bank]) begin
+        read_banks[spy_rd_i.addr.bank] = 1'b1;
+      end
+    end
     for (int unsigned e = 0; e < NumDests; e++) begin
       for (int unsigned l = 0; l < NumReadSlots; l++) begin
         if (rd_valid_i[e][l]) begin
@@ -188,8 +199,12 @@ module evb_buffer
       .rd_valid_i  (rd_valid_i),
       .rd_i        (rd_i),
       .rd_ready_o  (rd_ready_o),
+      .spy_valid_i (spy_rd_valid_i),
+      .spy_read_i  (spy_rd_i),
+      .spy_ready_o (spy_rd_ready_o),
       .blocked_i   (read_blocked),
       .slot_valid_o(grant_valid),
+      .slot_spy_o  (grant_spy),
       .slot_dest_o (grant_dest),
       .slot_read_o (grant_read),
       .read_banks_o(grant_banks)
@@ -216,6 +231,7 @@ module evb_buffer
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
         issue_q[s] <= '{
             valid: grant_valid[s],
+            spy: grant_spy[s],
             dest: grant_dest[s],
             addr: grant_read[s].addr,
             chain_end: grant_read[s].chain_end,
@@ -279,10 +295,10 @@ module evb_buffer
   end
 
   // Free each cell the cycle after its read is performed. A kept cell stays
-  // allocated for the other read of its event.
+  // allocated for the other read of its event, and the spy never frees.
   always_comb begin
     for (int unsigned s = 0; s < NumReadSlots; s++) begin
-      free_valid_o[s] = wait_q[s].valid && !wait_q[s].keep;
+      free_valid_o[s] = wait_q[s].valid && !wait_q[s].keep && !wait_q[s].spy;
       free_o[s]       = '{addr: wait_q[s].addr, held: 1'b0, cls: wait_q[s].cls};
     end
   end
@@ -291,12 +307,14 @@ module evb_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       code_valid_q     <= '0;
+      code_spy_q       <= '0;
       code_dest_q      <= '0;
       code_chain_end_q <= '0;
       code_link_q      <= '0;
     end else begin
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
         code_valid_q[s]     <= arrive_q[s].valid;
+        code_spy_q[s]       <= arrive_q[s].spy;
         code_dest_q[s]      <= arrive_q[s].dest;
         code_chain_end_q[s] <= arrive_q[s].chain_end;
         code_link_q[s]      <= link_rd_i[s];
@@ -334,6 +352,7 @@ module evb_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       return_valid_q <= '0;
+      return_spy_q   <= '0;
       return_dest_q  <= '0;
       data_error_q   <= '0;
       link_error_q   <= '0;
@@ -342,11 +361,12 @@ module evb_buffer
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
         return_valid_q[s] <= code_valid_q[s];
         if (code_valid_q[s]) begin
+          return_spy_q[s]  <= code_spy_q[s];
           return_dest_q[s] <= code_dest_q[s];
           data_error_q[s]  <= (word_double[s] != '0);
           link_error_q[s]  <= code_link[s].link_error;
         end
-        ecc_stat_q.corrected[s]     <= code_valid_q[s] && (word_single[s] != '0);
+        ecc_stat_q.corrected[s] <= code_valid_q[s] && (word_single[s] != '0);
         ecc_stat_q.uncorrectable[s] <= code_valid_q[s] && (word_double[s] != '0);
 
         // Count the link word too, except at a chain end, whose link was never written
@@ -382,7 +402,7 @@ module evb_buffer
     end
     for (int unsigned e = 0; e < NumDests; e++) begin
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
-        link_hit[e][s] = code_valid_q[s] && (code_dest_q[s] == dest_index_t'(e));
+        link_hit[e][s] = code_valid_q[s] && !code_spy_q[s] && (code_dest_q[s] == dest_index_t'(e));
       end
       rd_link_valid_o[e][0] = link_hit[e] != '0;
       rd_link_valid_o[e][1] = link_hit[e] == '1;
@@ -391,12 +411,31 @@ module evb_buffer
     end
     for (int unsigned e = 0; e < NumDests; e++) begin
       for (int unsigned s = 0; s < NumReadSlots; s++) begin
-        return_hit[e][s] = return_valid_q[s] && (return_dest_q[s] == dest_index_t'(e));
+        return_hit[e][s] = return_valid_q[s] && !return_spy_q[s] &&
+            (return_dest_q[s] == dest_index_t'(e));
       end
       rd_return_valid_o[e][0] = return_hit[e] != '0;
       rd_return_valid_o[e][1] = return_hit[e] == '1;
       rd_return_o[e][0] = return_hit[e][0] ? return_q[0] : return_q[1];
       rd_return_o[e][1] = return_q[1];
+    end
+  end
+
+  // Hand the spy its link and return from whichever slot carries it
+  always_comb begin
+    spy_link_valid_o   = 1'b0;
+    spy_link_o         = code_link[NumReadSlots-1];
+    spy_return_valid_o = 1'b0;
+    spy_return_o       = return_q[NumReadSlots-1];
+    for (int unsigned s = 0; s < NumReadSlots; s++) begin
+      if (code_valid_q[s] && code_spy_q[s]) begin
+        spy_link_valid_o = 1'b1;
+        spy_link_o       = code_link[s];
+      end
+      if (return_valid_q[s] && return_spy_q[s]) begin
+        spy_return_valid_o = 1'b1;
+        spy_return_o       = return_q[s];
+      end
     end
   end
 
@@ -423,36 +462,51 @@ module evb_buffer
   end
 
   // Check that link reads avoid blocked banks and returns never collide
+  logic both_to_one_output;
+
+  assign both_to_one_output = (grant_valid == '1) && (grant_spy == '0) &&
+      (grant_dest[0] == grant_dest[1]);
+
   `EVB_ASSERT(LinkReadsNotBlocked, (grant_banks & link_block_i) == '0)
   `EVB_ASSERT(ReadsLeaveReservedBanks, (grant_banks & reserve_banks) == '0)
   `EVB_ASSERT(GrantsWithinReadBanks, (grant_banks & ~read_banks) == '0)
   `EVB_ASSERT(WritesLeaveReadBanks, (alloc_take_o & read_banks) == '0)
+
+  // Check that the spy asks only for kept reads and never frees a cell
+  `EVB_ASSERT(SpyReadsKept, spy_rd_valid_i |-> spy_rd_i.keep)
+
   // Check that a kept read never frees its cell, three cycles after the grant
   for (genvar s = 0; s < NumReadSlots; s++) begin : gen_keep_check
     `EVB_ASSERT(KeptReadNeverFrees, grant_valid[s] && grant_read[s].keep |-> ##3 !free_valid_o[s])
-    `EVB_ASSERT(ReadFreesUnlessKept, grant_valid[s] && !grant_read[s].keep |-> ##3 free_valid_o[s])
+    `EVB_ASSERT(ReadFreesUnlessKept,
+                grant_valid[s] && !grant_spy[s] && !grant_read[s].keep |-> ##3 free_valid_o[s])
+    `EVB_ASSERT(SpyReadNeverFrees, grant_valid[s] && grant_spy[s] |-> ##3 !free_valid_o[s])
   end
-  `EVB_ASSERT(SharedReturnsInLaneOrder, (grant_valid == '1) && (grant_dest[0] == grant_dest[1]) |->
-                                        rd_ready_o[grant_dest[0]] == '1)
+  `EVB_ASSERT(SharedReturnsInLaneOrder, both_to_one_output |-> rd_ready_o[grant_dest[0]] == '1)
 
 `ifndef SYNTHESIS
   // Check that every grant returns after the fixed latency, so that each
   // egress sees its returns in issue order
   logic [NumDests-1:0][NumReadSlots-1:0] granted;
   logic [ReturnLatency-1:0][NumDests-1:0][NumReadSlots-1:0] granted_q;
+  logic [ReturnLatency-1:0] spy_granted_q;
 
   assign granted = rd_valid_i & rd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      granted_q <= '0;
+      granted_q     <= '0;
+      spy_granted_q <= '0;
     end else begin
-      granted_q <= {granted_q[ReturnLatency-2:0], granted};
+      granted_q     <= {granted_q[ReturnLatency-2:0], granted};
+      spy_granted_q <= {spy_granted_q[ReturnLatency-2:0], spy_rd_valid_i && spy_rd_ready_o};
     end
   end
 
   `EVB_ASSERT(LinkAfterFixedLatency, rd_link_valid_o == granted_q[LinkLatency-1])
   `EVB_ASSERT(ReturnAfterFixedLatency, rd_return_valid_o == granted_q[ReturnLatency-1])
+  `EVB_ASSERT(SpyLinkAfterFixedLatency, spy_link_valid_o == spy_granted_q[LinkLatency-1])
+  `EVB_ASSERT(SpyReturnAfterFixedLatency, spy_return_valid_o == spy_granted_q[ReturnLatency-1])
 `endif
 
   `EVB_COVER(GuardedWrite, guard && (alloc_take_o != '0))
@@ -460,6 +514,8 @@ module evb_buffer
   `EVB_COVER(PairToOneEgress, (return_valid_q == '1) && (return_dest_q[0] == return_dest_q[1]))
   `EVB_COVER(Corrected, ecc_stat_o.corrected != '0)
   `EVB_COVER(Uncorrectable, ecc_stat_o.uncorrectable != '0)
+  `EVB_COVER(SpyReturn, spy_return_valid_o)
+  `EVB_COVER(SpyBesideOutput, (grant_valid == '1) && (grant_spy != '0))
   `EVB_COVER(KeptRead, (wait_q[0].valid && wait_q[0].keep) || (wait_q[1].valid && wait_q[1].keep))
 
   `EVB_ASSERT_INIT(CellSplitsIntoWords, CodeWords * DataWordW == CellDataW)

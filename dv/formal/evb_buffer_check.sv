@@ -9,19 +9,23 @@ module evb_buffer_check
     input logic rst_ni,
 
     // Reads taken from the egresses and the frees they cause
-    input logic       [NumDests-1:0][NumReadSlots-1:0] rd_valid_i,
-    input cell_read_t [NumDests-1:0][NumReadSlots-1:0] rd_i,
-    input logic       [NumDests-1:0][NumReadSlots-1:0] rd_ready_o,
-    input logic       [NumReadSlots-1:0]               free_valid_o,
-    input cell_free_t [NumReadSlots-1:0]               free_o
+    input logic       [    NumDests-1:0][NumReadSlots-1:0] rd_valid_i,
+    input cell_read_t [    NumDests-1:0][NumReadSlots-1:0] rd_i,
+    input logic       [    NumDests-1:0][NumReadSlots-1:0] rd_ready_o,
+    input logic                                            spy_rd_valid_i,
+    input cell_read_t                                      spy_rd_i,
+    input logic                                            spy_rd_ready_o,
+    input logic       [NumReadSlots-1:0]                   free_valid_o,
+    input cell_free_t [NumReadSlots-1:0]                   free_o
 );
 
   // Cycles from a read taken to the free of its cell
   localparam int unsigned FreeDelay = 3;
-  localparam int unsigned TakenW = $clog2(NumDests * NumReadSlots + 1);
+  localparam int unsigned TakenW = $clog2(NumDests * NumReadSlots + 2);
 
   typedef struct packed {
     logic       valid;
+    logic       spy;
     cell_addr_t addr;
     logic       keep;
     class_t     cls;
@@ -32,7 +36,7 @@ module evb_buffer_check
   taken_t [FreeDelay-1:0][NumReadSlots-1:0] history_q;
   taken_t [NumReadSlots-1:0] due;
 
-  // List the reads taken in this cycle, at most one per read slot
+  // List the reads taken in this cycle, the spy's last, at most one per read slot
   always_comb begin
     taken       = '0;
     taken_count = '0;
@@ -41,13 +45,32 @@ module evb_buffer_check
         if (rd_valid_i[e][l] && rd_ready_o[e][l]) begin
           for (int unsigned s = 0; s < NumReadSlots; s++) begin
             if (taken_count == TakenW'(s)) begin
-              taken[s] = '{valid: 1'b1, addr: rd_i[e][l].addr, keep: rd_i[e][l].keep,
-                           cls: rd_i[e][l].cls};
+              taken[s] = '{
+                  valid: 1'b1,
+                  spy: 1'b0,
+                  addr: rd_i[e][l].addr,
+                  keep: rd_i[e][l].keep,
+                  cls: rd_i[e][l].cls
+              };
             end
           end
           taken_count = taken_count + 1'b1;
         end
       end
+    end
+    if (spy_rd_valid_i && spy_rd_ready_o) begin
+      for (int unsigned s = 0; s < NumReadSlots; s++) begin
+        if (taken_count == TakenW'(s)) begin
+          taken[s] = '{
+              valid: 1'b1,
+              spy: 1'b1,
+              addr: spy_rd_i.addr,
+              keep: spy_rd_i.keep,
+              cls: spy_rd_i.cls
+          };
+        end
+      end
+      taken_count = taken_count + 1'b1;
     end
   end
 
@@ -76,20 +99,26 @@ module evb_buffer_check
   end
 `endif
 
-  // Check the reads taken in a cycle
+  // Check the reads taken in a cycle, the spy's included
   `EVB_PROVE(ReadsFitSlots, taken_count <= TakenW'(NumReadSlots))
+  `EVB_PROVE(SpyGrantOnlyRequested, !spy_rd_ready_o || spy_rd_valid_i)
 
   // Check each free against the reads taken three cycles before
   for (genvar s = 0; s < NumReadSlots; s++) begin : gen_slot
     logic free_matched;
     logic kept_freed;
+    logic spy_freed;
 
+    // Whatever its keep bit, a spy read must not free
     always_comb begin
       free_matched = 1'b0;
       kept_freed   = 1'b0;
+      spy_freed    = 1'b0;
       for (int unsigned r = 0; r < NumReadSlots; r++) begin
         if (due[r].valid && (due[r].addr == free_o[s].addr)) begin
-          if (due[r].keep) begin
+          if (due[r].spy) begin
+            spy_freed = 1'b1;
+          end else if (due[r].keep) begin
             kept_freed = 1'b1;
           end else if (due[r].cls == free_o[s].cls) begin
             free_matched = 1'b1;
@@ -99,6 +128,7 @@ module evb_buffer_check
     end
 
     `EVB_PROVE(KeptReadNeverFrees, !(free_valid_o[s] && kept_freed))
+    `EVB_PROVE(SpyReadNeverFrees, !(free_valid_o[s] && spy_freed))
     `EVB_PROVE(FreeOfPlainRead, !free_valid_o[s] || (free_matched && !free_o[s].held))
   end
 
@@ -109,7 +139,7 @@ module evb_buffer_check
     plain_due = '0;
     frees     = '0;
     for (int unsigned s = 0; s < NumReadSlots; s++) begin
-      plain_due = plain_due + 2'(due[s].valid && !due[s].keep);
+      plain_due = plain_due + 2'(due[s].valid && !due[s].spy && !due[s].keep);
       frees     = frees + 2'(free_valid_o[s]);
     end
   end

@@ -19,6 +19,10 @@ module tb_evb_buffer;
   // guard, three cells staged ahead, and the address return
   localparam int unsigned GuardWaitBound = 4 + 3 + 2;
 
+  // Cycles from a grant to the link and the data of its cell
+  localparam int unsigned ReturnCycles = 6;
+  localparam int unsigned LinkCycles = ReturnCycles - 1;
+
   localparam int WatchdogCycles = 400000;
 
   typedef logic [CellCodeW-1:0] cell_code_t;
@@ -92,6 +96,15 @@ module tb_evb_buffer;
   logic [NumDests-1:0][NumReadSlots-1:0] ret_valid;
   cell_return_t [NumDests-1:0][NumReadSlots-1:0] ret;
 
+  // Spy reads
+  logic spy_rd_valid;
+  cell_read_t spy_rd;
+  logic spy_rd_ready;
+  logic spy_link_valid;
+  cell_link_t spy_link;
+  logic spy_ret_valid;
+  cell_return_t spy_ret;
+
   // Links
   logic [NumReadSlots-1:0] link_rd_valid;
   cell_addr_t [NumReadSlots-1:0] link_rd_cell;
@@ -133,6 +146,10 @@ module tb_evb_buffer;
   inject_t inject_q[$];
   bit fired_wr[NumPorts];
   int fired_rd[NumDests];
+  bit fired_spy;
+  expect_t spy_exp_q[$];
+  expect_t spy_link_exp_q[$];
+  int spy_link_cycle_q[$];
   bit forced[NumBanks];
   cell_code_t force_value[NumBanks];
 
@@ -151,6 +168,11 @@ module tb_evb_buffer;
   int unc_pct;
   int keep_pct;
   int kept_reads;
+  int spy_pct;
+  int spy_block_pct;
+  int spy_inject_pct;
+  int spy_unc_pct;
+  bit spy_bound_check;
 
   // Results
   int errors;
@@ -174,33 +196,50 @@ module tb_evb_buffer;
   int pairs_granted;
   int bank_writes[NumBanks];
   int bank_reads[NumBanks];
+  int spy_offer_cycle;
+  int spy_free_waits;
+  int spy_reads_done;
+  int spy_wait_max;
+  int spy_free_wait_max;
+  int spy_beside_output;
+  int spy_by_guard;
+  int spy_blocked_at_guard;
+  int spy_data_errors;
+  int spy_link_errors;
 
   evb_buffer u_buffer (
-      .clk_i            (clk),
-      .rst_ni           (rst_ni),
-      .wr_valid_i       (wr_valid),
-      .wr_data_i        (wr_data),
-      .wr_ready_o       (wr_ready),
-      .wr_addr_valid_o  (wr_addr_valid),
-      .wr_addr_o        (wr_addr),
-      .alloc_avail_i    (avail),
-      .alloc_row_i      (alloc_row),
-      .alloc_bank_free_i(bank_free),
-      .alloc_take_o     (take),
-      .rd_valid_i       (rd_valid),
-      .rd_i             (rd),
-      .rd_ready_o       (rd_ready),
-      .rd_link_valid_o  (link_valid),
-      .rd_link_o        (link),
-      .rd_return_valid_o(ret_valid),
-      .rd_return_o      (ret),
-      .link_rd_valid_o  (link_rd_valid),
-      .link_rd_cell_o   (link_rd_cell),
-      .link_rd_i        (link_rd),
-      .link_block_i     (link_block),
-      .free_valid_o     (buf_free_valid),
-      .free_o           (buf_free),
-      .ecc_stat_o       (ecc_stat)
+      .clk_i             (clk),
+      .rst_ni            (rst_ni),
+      .wr_valid_i        (wr_valid),
+      .wr_data_i         (wr_data),
+      .wr_ready_o        (wr_ready),
+      .wr_addr_valid_o   (wr_addr_valid),
+      .wr_addr_o         (wr_addr),
+      .alloc_avail_i     (avail),
+      .alloc_row_i       (alloc_row),
+      .alloc_bank_free_i (bank_free),
+      .alloc_take_o      (take),
+      .rd_valid_i        (rd_valid),
+      .rd_i              (rd),
+      .rd_ready_o        (rd_ready),
+      .rd_link_valid_o   (link_valid),
+      .rd_link_o         (link),
+      .rd_return_valid_o (ret_valid),
+      .rd_return_o       (ret),
+      .spy_rd_valid_i    (spy_rd_valid),
+      .spy_rd_i          (spy_rd),
+      .spy_rd_ready_o    (spy_rd_ready),
+      .spy_link_valid_o  (spy_link_valid),
+      .spy_link_o        (spy_link),
+      .spy_return_valid_o(spy_ret_valid),
+      .spy_return_o      (spy_ret),
+      .link_rd_valid_o   (link_rd_valid),
+      .link_rd_cell_o    (link_rd_cell),
+      .link_rd_i         (link_rd),
+      .link_block_i      (link_block),
+      .free_valid_o      (buf_free_valid),
+      .free_o            (buf_free),
+      .ecc_stat_o        (ecc_stat)
   );
 
   assign free_valid = {walk_free_valid, buf_free_valid};
@@ -430,7 +469,8 @@ module tb_evb_buffer;
             expect_true(x.chain_end || link[e][l].next == x.next, $sformatf(
                         "egress %0d cell %0d link differs", e, x.addr));
             expect_true(link[e][l].link_error == (x.link_unc && !x.chain_end), $sformatf(
-                        "egress %0d cell %0d early link_error %0b", e, x.addr, link[e][l].link_error));
+                        "egress %0d cell %0d early link_error %0b", e, x.addr, link[e][l].link_error
+                        ));
           end
         end
       end
@@ -443,50 +483,109 @@ module tb_evb_buffer;
       expect_true(ret_valid[e][1] -> ret_valid[e][0], $sformatf(
                   "egress %0d got a return in lane 1 alone", e));
       for (int l = 0; l < NumReadSlots; l++) begin
-      if (ret_valid[e][l]) begin
-        if (exp_q[e].size() == 0) begin
-          fail($sformatf("egress %0d got a return it did not ask for", e));
-        end else begin
-          expect_t x;
-          cell_data_t diff;
-          x = exp_q[e].pop_front();
-          diff = ret[e][l].data ^ x.data;
-          if (link_cycle_q[e].size() == 0) begin
-            fail($sformatf("egress %0d cell %0d returned without its link", e, x.addr));
+        if (ret_valid[e][l]) begin
+          if (exp_q[e].size() == 0) begin
+            fail($sformatf("egress %0d got a return it did not ask for", e));
           end else begin
-            int link_cycle;
-            link_cycle = link_cycle_q[e].pop_front();
-            expect_true(now - link_cycle == 1, $sformatf(
-                        "egress %0d cell %0d returned %0d cycles after its link", e, x.addr,
-                        now - link_cycle));
-          end
-          if (x.inject == InjectDouble) begin
-            diff[x.inject_word*64+:64] = '0;
-            uncorrectable_now++;
-          end
-          if (x.inject == InjectSingle) begin
-            corrected_now++;
-          end
-          if (x.link_unc && !x.chain_end) begin
-            uncorrectable_now++;
-          end
-          expect_true(diff == '0, $sformatf("egress %0d cell %0d data differs", e, x.addr));
-          expect_true(ret[e][l].data_error == (x.inject == InjectDouble), $sformatf(
-                      "egress %0d cell %0d data_error %0b", e, x.addr, ret[e][l].data_error));
-          expect_true(ret[e][l].link_error == (x.link_unc && !x.chain_end), $sformatf(
-                      "egress %0d cell %0d link_error %0b", e, x.addr, ret[e][l].link_error));
-          if (now - x.issue_cycle > return_latency_max) begin
-            return_latency_max = now - x.issue_cycle;
-          end
-          reads_done++;
-          bank_reads[bank_of(x.addr)]++;
-          if (x.keep) begin
-            kept_reads++;
-            expect_true(ref_alloc.exists(x.addr), $sformatf("kept cell %0d was freed", x.addr));
-            readable.push_back(x.addr);
+            expect_t x;
+            cell_data_t diff;
+            x = exp_q[e].pop_front();
+            diff = ret[e][l].data ^ x.data;
+            if (link_cycle_q[e].size() == 0) begin
+              fail($sformatf("egress %0d cell %0d returned without its link", e, x.addr));
+            end else begin
+              int link_cycle;
+              link_cycle = link_cycle_q[e].pop_front();
+              expect_true(now - link_cycle == 1, $sformatf(
+                          "egress %0d cell %0d returned %0d cycles after its link",
+                          e,
+                          x.addr,
+                          now - link_cycle
+                          ));
+            end
+            if (x.inject == InjectDouble) begin
+              diff[x.inject_word*64+:64] = '0;
+              uncorrectable_now++;
+            end
+            if (x.inject == InjectSingle) begin
+              corrected_now++;
+            end
+            if (x.link_unc && !x.chain_end) begin
+              uncorrectable_now++;
+            end
+            expect_true(diff == '0, $sformatf("egress %0d cell %0d data differs", e, x.addr));
+            expect_true(ret[e][l].data_error == (x.inject == InjectDouble), $sformatf(
+                        "egress %0d cell %0d data_error %0b", e, x.addr, ret[e][l].data_error));
+            expect_true(ret[e][l].link_error == (x.link_unc && !x.chain_end), $sformatf(
+                        "egress %0d cell %0d link_error %0b", e, x.addr, ret[e][l].link_error));
+            if (now - x.issue_cycle > return_latency_max) begin
+              return_latency_max = now - x.issue_cycle;
+            end
+            reads_done++;
+            bank_reads[bank_of(x.addr)]++;
+            if (x.keep) begin
+              kept_reads++;
+              expect_true(ref_alloc.exists(x.addr), $sformatf("kept cell %0d was freed", x.addr));
+              readable.push_back(x.addr);
+            end
           end
         end
       end
+    end
+
+    // Compare the spy's link and return with what was written
+    if (spy_link_valid) begin
+      if (spy_link_exp_q.size() == 0) begin
+        fail("spy got a link it did not ask for");
+      end else begin
+        expect_t x;
+        x = spy_link_exp_q.pop_front();
+        spy_link_cycle_q.push_back(now);
+        expect_true(x.chain_end || spy_link.next == x.next, $sformatf(
+                    "spy cell %0d link differs", x.addr));
+        expect_true(spy_link.link_error == (x.link_unc && !x.chain_end), $sformatf(
+                    "spy cell %0d early link_error %0b", x.addr, spy_link.link_error));
+        expect_true(now - x.issue_cycle == LinkCycles, $sformatf(
+                    "spy cell %0d link %0d cycles after its grant", x.addr, now - x.issue_cycle));
+      end
+    end
+    if (spy_ret_valid) begin
+      if (spy_exp_q.size() == 0) begin
+        fail("spy got a return it did not ask for");
+      end else begin
+        expect_t x;
+        cell_data_t diff;
+        x = spy_exp_q.pop_front();
+        diff = spy_ret.data ^ x.data;
+        if (spy_link_cycle_q.size() == 0) begin
+          fail($sformatf("spy cell %0d returned without its link", x.addr));
+        end else begin
+          expect_true(now - spy_link_cycle_q.pop_front() == 1, $sformatf(
+                      "spy cell %0d returned apart from its link", x.addr));
+        end
+        expect_true(now - x.issue_cycle == ReturnCycles, $sformatf(
+                    "spy cell %0d returned %0d cycles after its grant", x.addr, now - x.issue_cycle
+                    ));
+        if (x.inject == InjectDouble) begin
+          diff[x.inject_word*64+:64] = '0;
+          uncorrectable_now++;
+          spy_data_errors++;
+        end
+        if (x.inject == InjectSingle) begin
+          corrected_now++;
+        end
+        if (x.link_unc && !x.chain_end) begin
+          uncorrectable_now++;
+          spy_link_errors++;
+        end
+        expect_true(diff == '0, $sformatf("spy cell %0d data differs", x.addr));
+        expect_true(spy_ret.data_error == (x.inject == InjectDouble), $sformatf(
+                    "spy cell %0d data_error %0b", x.addr, spy_ret.data_error));
+        expect_true(spy_ret.link_error == (x.link_unc && !x.chain_end), $sformatf(
+                    "spy cell %0d link_error %0b", x.addr, spy_ret.link_error));
+        expect_true(ref_alloc.exists(x.addr), $sformatf("spy cell %0d was freed", x.addr));
+        spy_reads_done++;
+        readable.push_back(x.addr);
       end
     end
 
@@ -655,6 +754,30 @@ module tb_evb_buffer;
     if ($urandom_range(99) < block_pct) begin
       link_block[$urandom_range(NumBanks-1)] = 1'b1;
     end
+
+    // Ask for one spy read at a time, always kept, and hold it until granted
+    if (fired_spy) begin
+      spy_rd_valid = 1'b0;
+      fired_spy = 1'b0;
+    end
+    if (!spy_rd_valid && $urandom_range(99) < spy_pct) begin
+      int addr;
+      addr = take_cell(readable, -1, -1);
+      if (addr >= 0) begin
+        spy_rd_valid = 1'b1;
+        spy_rd.addr = cell_addr_t'(addr);
+        spy_rd.chain_end = ($urandom_range(3) == 0);
+        spy_rd.keep = 1'b1;
+        spy_rd.cls = class_t'($urandom);
+        spy_offer_cycle = now;
+        spy_free_waits = 0;
+      end
+    end
+
+    // Block the spy's bank on its own now and then
+    if (spy_rd_valid && $urandom_range(99) < spy_block_pct) begin
+      link_block[spy_rd.addr.bank] = 1'b1;
+    end
   endtask
 
   // Record the transfers of the coming edge
@@ -705,41 +828,107 @@ module tb_evb_buffer;
         pairs_granted++;
       end
       for (int l = 0; l < NumReadSlots; l++) begin
-      if (rd_valid[e][l] && rd_ready[e][l]) begin
-        int addr;
-        expect_t x;
-        fired_rd[e]++;
-        addr = int'(rd[e][l].addr);
-        expect_true(!link_block[bank_of(addr)], $sformatf("read of blocked bank %0d", bank_of(addr)
-                    ));
-        x.addr = addr;
-        x.data = ref_data.exists(addr) ? ref_data[addr] : '0;
-        x.next = link_of(addr);
-        x.link_unc = ($urandom_range(99) < unc_pct);
-        x.chain_end = rd[e][l].chain_end;
-        x.keep = rd[e][l].keep;
-        x.inject = InjectNone;
-        x.inject_word = 0;
-        x.issue_cycle = now;
-        if ($urandom_range(99) < inject_pct) begin
-          inject_t j;
-          x.inject = $urandom_range(1) ? InjectDouble : InjectSingle;
-          j.due = now + InjectDelay;
-          j.bank = bank_of(addr);
-          j.mask = make_mask(x.inject, x.inject_word);
-          inject_q.push_back(j);
-        end
-        issue_q.push_back('{due: now + 1, addr: rd[e][l].addr,
-                          value: '{next: x.next, corrected: 1'b0, uncorrectable: x.link_unc}});
-        exp_q[e].push_back(x);
-        link_exp_q[e].push_back(x);
+        if (rd_valid[e][l] && rd_ready[e][l]) begin
+          int addr;
+          expect_t x;
+          fired_rd[e]++;
+          addr = int'(rd[e][l].addr);
+          expect_true(!link_block[bank_of(addr)], $sformatf(
+                      "read of blocked bank %0d", bank_of(addr)));
+          x.addr = addr;
+          x.data = ref_data.exists(addr) ? ref_data[addr] : '0;
+          x.next = link_of(addr);
+          x.link_unc = ($urandom_range(99) < unc_pct);
+          x.chain_end = rd[e][l].chain_end;
+          x.keep = rd[e][l].keep;
+          x.inject = InjectNone;
+          x.inject_word = 0;
+          x.issue_cycle = now;
+          if ($urandom_range(99) < inject_pct) begin
+            inject_t j;
+            x.inject = $urandom_range(1) ? InjectDouble : InjectSingle;
+            j.due = now + InjectDelay;
+            j.bank = bank_of(addr);
+            j.mask = make_mask(x.inject, x.inject_word);
+            inject_q.push_back(j);
+          end
+          issue_q.push_back('{due: now + 1, addr: rd[e][l].addr,
+                            value: '{next: x.next, corrected: 1'b0, uncorrectable: x.link_unc}
+                            });
+          exp_q[e].push_back(x);
+          link_exp_q[e].push_back(x);
 
-        // A kept cell is not freed and can be read again once it has returned
-        if (!x.keep) begin
-          free_q.push_back('{due: now + FreeWindow, addr: addr, cls: rd[e][l].cls});
+          // A kept cell is not freed and can be read again once it has returned
+          if (!x.keep) begin
+            free_q.push_back('{due: now + FreeWindow, addr: addr, cls: rd[e][l].cls});
+          end
+        end
+        expect_true(!rd_ready[e][l] || rd_valid[e][l], "read ready without valid");
+      end
+    end
+
+    // Take the spy's grant, or check how long it has waited
+    expect_true(!spy_rd_ready || spy_rd_valid, "spy ready without valid");
+    if (spy_rd_valid && spy_rd_ready) begin
+      int addr;
+      expect_t x;
+      int granted_reads;
+      fired_spy = 1'b1;
+      addr = int'(spy_rd.addr);
+      expect_true(!link_block[bank_of(addr)], $sformatf(
+                  "spy read of blocked bank %0d", bank_of(addr)));
+      granted_reads = $countones(rd_valid & rd_ready);
+      expect_true(granted_reads < NumReadSlots, "spy granted beside two output reads");
+      for (int e = 0; e < NumDests; e++) begin
+        for (int l = 0; l < NumReadSlots; l++) begin
+          expect_true(!(rd_valid[e][l] && rd_ready[e][l] && rd[e][l].addr.bank == spy_rd.addr.bank),
+                      "spy and an output granted in one bank");
         end
       end
-      expect_true(!rd_ready[e][l] || rd_valid[e][l], "read ready without valid");
+      if (granted_reads > 0) begin
+        spy_beside_output++;
+      end
+      if (now - spy_offer_cycle >= SpyGuardCycles) begin
+        spy_by_guard++;
+      end
+      if (now - spy_offer_cycle > spy_wait_max) begin
+        spy_wait_max = now - spy_offer_cycle;
+      end
+      if (spy_free_waits > spy_free_wait_max) begin
+        spy_free_wait_max = spy_free_waits;
+      end
+      x.addr = addr;
+      x.data = ref_data.exists(addr) ? ref_data[addr] : '0;
+      x.next = link_of(addr);
+      x.link_unc = ($urandom_range(99) < spy_unc_pct);
+      x.chain_end = spy_rd.chain_end;
+      x.keep = 1'b1;
+      x.inject = InjectNone;
+      x.inject_word = 0;
+      x.issue_cycle = now;
+      if ($urandom_range(99) < spy_inject_pct) begin
+        inject_t j;
+        x.inject = $urandom_range(3) != 0 ? InjectDouble : InjectSingle;
+        j.due = now + InjectDelay;
+        j.bank = bank_of(addr);
+        j.mask = make_mask(x.inject, x.inject_word);
+        inject_q.push_back(j);
+      end
+      issue_q.push_back('{due: now + 1, addr: spy_rd.addr,
+                        value: '{next: x.next, corrected: 1'b0, uncorrectable: x.link_unc}});
+      spy_exp_q.push_back(x);
+      spy_link_exp_q.push_back(x);
+    end else if (spy_rd_valid) begin
+      // A wait in a bank free of link writes counts against the guard bound
+      if (!link_block[spy_rd.addr.bank]) begin
+        if (spy_bound_check) begin
+          expect_true(
+              spy_free_waits < SpyGuardCycles, $sformatf(
+              "spy waited %0d free cycles for cell %0d", spy_free_waits + 1, int'(spy_rd.addr)));
+        end
+        spy_free_waits++;
+      end else if (now - spy_offer_cycle >= SpyGuardCycles) begin
+        spy_blocked_at_guard++;
       end
     end
 
@@ -791,6 +980,7 @@ module tb_evb_buffer;
       #1;
       expect_true(wr_ready == '0, "write ready in reset");
       expect_true(rd_ready == '0, "read ready in reset");
+      expect_true(!spy_rd_ready, "spy ready in reset");
     end
   end
 
@@ -816,6 +1006,11 @@ module tb_evb_buffer;
       link_cycle_q[e].delete();
       fired_rd[e] = 0;
     end
+    spy_exp_q.delete();
+    spy_link_exp_q.delete();
+    spy_link_cycle_q.delete();
+    fired_spy = 1'b0;
+    spy_rd_valid = 1'b0;
     wr_valid = '0;
     rd_valid = '0;
     walk_free_valid = '0;
@@ -831,6 +1026,10 @@ module tb_evb_buffer;
     block_pct = 0;
     unc_pct = 0;
     keep_pct = 0;
+    spy_pct = 0;
+    spy_block_pct = 0;
+    spy_inject_pct = 0;
+    spy_unc_pct = 0;
   endtask
 
   task automatic wait_cycles(int count);
@@ -846,7 +1045,7 @@ module tb_evb_buffer;
     do begin
       @(posedge clk);
       pending = free_q.size() + link_q.size() + issue_q.size() + $countones(wr_valid) +
-          $countones(rd_valid);
+          $countones(rd_valid) + spy_exp_q.size() + int'(spy_rd_valid);
       for (int p = 0; p < NumPorts; p++) begin
         pending += pend_data[p].size();
       end
@@ -935,6 +1134,7 @@ module tb_evb_buffer;
     walk_skip_bank = -1;
     block_pct = 10;
     unc_pct = 5;
+    spy_pct = 30;
     for (int k = 0; k < cycles / 1000; k++) begin
       // Alternate filling and emptying phases
       read_pct = (k % 2 == 0) ? 25 : 90;
@@ -951,6 +1151,8 @@ module tb_evb_buffer;
              return_latency_max, two_frees_one_bank);
     $display("[%0d] random: %0d grants of two reads to one egress", cycle, pairs_granted);
     $display("[%0d] random: deepest free push buffer %0d", cycle, push_depth_max);
+    report_spy("random");
+    expect_true(spy_reads_done > 0, "no spy read in random traffic");
     settle();
     check_counts("random, settled");
     drain();
@@ -1486,6 +1688,9 @@ module tb_evb_buffer;
       inject_pct = 10;
       unc_pct = 10;
       keep_pct = 40;
+      spy_pct = 50;
+      spy_inject_pct = 10;
+      spy_unc_pct = 10;
       wait_cycles(1000);
       $display("[%0d] keep: %0d reads, %0d kept, %0d allocated", cycle, reads_done, kept_reads,
                ref_alloc.num());
@@ -1499,6 +1704,120 @@ module tb_evb_buffer;
     expect_true(uncorrectable_seen == uncorrectable_expected, "uncorrectable count");
     drain();
     check_counts("keep, drained");
+  endtask
+
+  // Report the spy's reads so far
+  task automatic report_spy(string name);
+    $display("[%0d] spy %s: %0d reads, %0d beside an output read, %0d after the guard", cycle,
+             name, spy_reads_done, spy_beside_output, spy_by_guard);
+    $display("[%0d] spy %s: wait max %0d, free-bank wait max %0d, %0d guarded waits blocked",
+             cycle, name, spy_wait_max, spy_free_wait_max, spy_blocked_at_guard);
+  endtask
+
+  // Spy reads against busy outputs, with blocked banks and with errors
+  task automatic test_spy();
+    int busy_cycles;
+    int start;
+    int reads_before;
+    int guard_before;
+    int beside_before;
+    int blocked_before;
+
+    $display("[%0d] spy: seeding cells", cycle);
+    write_pct = 100;
+    write_budget = NumCells / 4;
+    wait (write_budget == 0);
+    settle();
+    write_budget = -1;
+    check_counts("spy, seeded");
+
+    // Every output asks for two reads in every cycle. The reads are kept, so
+    // the cells stay readable, and no write runs, so only link writes block.
+    $display("[%0d] spy: four busy outputs, no writes", cycle);
+    read_pct = 100;
+    read_bank = -1;
+    keep_pct = 100;
+    spy_pct = 100;
+    spy_bound_check = 1'b1;
+    busy_cycles = 0;
+    start = cycle;
+    repeat (3000) begin
+      @(posedge clk);
+      #2;
+      if (rd_valid == '1) begin
+        busy_cycles++;
+      end
+    end
+    report_spy("busy");
+    $display("[%0d] spy: every output requesting in %0d of %0d cycles", cycle, busy_cycles,
+             cycle - start);
+    expect_true(busy_cycles > (cycle - start) * 9 / 10, "outputs not busy enough");
+    expect_true(spy_reads_done > 300, "too few spy reads against busy outputs");
+    expect_true(spy_by_guard > 0, "no spy read granted by the guard");
+    expect_true(spy_free_wait_max <= SpyGuardCycles, "spy waited past the guard");
+
+    // Block the spy's own bank often, so the guard has to wait for it
+    $display("[%0d] spy: busy outputs, spy bank blocked half the time", cycle);
+    reads_before = spy_reads_done;
+    blocked_before = spy_blocked_at_guard;
+    guard_before = spy_by_guard;
+    spy_block_pct = 50;
+    block_pct = 10;
+    wait_cycles(3000);
+    report_spy("blocked");
+    expect_true(spy_reads_done - reads_before > 100, "too few spy reads with a blocked bank");
+    expect_true(spy_blocked_at_guard > blocked_before, "guard never held by a blocked bank");
+    expect_true(spy_by_guard > guard_before, "no guarded grant with a blocked bank");
+    spy_block_pct = 0;
+    block_pct = 0;
+
+    // Light output traffic leaves slots free for the spy
+    $display("[%0d] spy: light outputs", cycle);
+    settle();
+    reads_before = spy_reads_done;
+    guard_before = spy_by_guard;
+    beside_before = spy_beside_output;
+    read_pct = 30;
+    keep_pct = 100;
+    spy_pct = 100;
+    wait_cycles(2000);
+    report_spy("light");
+    expect_true(spy_reads_done - reads_before - (spy_by_guard - guard_before) > 100,
+                "too few spy reads in free slots");
+    expect_true(spy_beside_output > beside_before, "no spy read beside an output read");
+    settle();
+    check_counts("spy, after kept traffic");
+
+    // Errors in the spy's cells and links, with writes and frees around them
+    $display("[%0d] spy: errors in the spy's data and links, mixed traffic", cycle);
+    spy_bound_check = 1'b0;
+    reads_before = spy_reads_done;
+    for (int k = 0; k < 4; k++) begin
+      write_pct = (ref_alloc.num() > NumCells * 3 / 4) ? 10 : 40;
+      read_pct = 80;
+      keep_pct = 30;
+      walk_pct = 5;
+      block_pct = 5;
+      inject_pct = 10;
+      unc_pct = 5;
+      spy_pct = 100;
+      spy_inject_pct = 40;
+      spy_unc_pct = 30;
+      wait_cycles(1000);
+      $display("[%0d] spy: %0d spy reads, %0d data and %0d link errors, uncorrectable %0d of %0d",
+               cycle, spy_reads_done, spy_data_errors, spy_link_errors, uncorrectable_seen,
+               uncorrectable_expected);
+    end
+    settle();
+    report_spy("errors");
+    expect_true(spy_reads_done - reads_before > 200, "too few spy reads in mixed traffic");
+    expect_true(spy_data_errors > 10, "too few uncorrectable spy data words");
+    expect_true(spy_link_errors > 10, "too few uncorrectable spy links");
+    expect_true(corrected_seen == corrected_expected, "corrected count");
+    expect_true(uncorrectable_seen == uncorrectable_expected, "uncorrectable count");
+    check_counts("spy, settled");
+    drain();
+    check_counts("spy, drained");
   endtask
 
   // Count invariant under heavy frees, checked at many settled points
@@ -1547,6 +1866,17 @@ module tb_evb_buffer;
     leak_pulses = 0;
     two_frees_one_bank = 0;
     kept_reads = 0;
+    spy_bound_check = 1'b0;
+    spy_reads_done = 0;
+    spy_wait_max = 0;
+    spy_free_wait_max = 0;
+    spy_beside_output = 0;
+    spy_by_guard = 0;
+    spy_blocked_at_guard = 0;
+    spy_data_errors = 0;
+    spy_link_errors = 0;
+    spy_offer_cycle = 0;
+    spy_free_waits = 0;
     return_latency_max = 0;
     pairs_granted = 0;
     push_depth_max = 0;
@@ -1554,6 +1884,7 @@ module tb_evb_buffer;
     reset_stats();
     wr_data = '0;
     rd = '0;
+    spy_rd = '0;
     walk_free_cell = '0;
     link_rd = '0;
     for (int b = 0; b < NumBanks; b++) begin
@@ -1576,6 +1907,7 @@ module tb_evb_buffer;
       "invariant": test_invariant();
       "one_port": test_one_port();
       "keep": test_keep(8000);
+      "spy": test_spy();
       default: fail({"unknown test ", test_name});
     endcase
 
