@@ -1000,7 +1000,8 @@ longest access is a backward jump to the last cells of a 16 KiB fragment: 64
 dependent cell reads, each taking at most 5 cycles to a read slot, 5 more
 to its link word and 1 to issue the next, about 740 cycles with the
 descriptor read and the register cycles. The rest of the limit, about 4
-cycles per read, is left for link writes that block the spy's bank. An access that reaches the limit ends with ``pslverr_o`` high and
+cycles per read, is left for link writes, and cell writes that have waited
+for a bank, that block the spy's bank. An access that reaches the limit ends with ``pslverr_o`` high and
 reads zero, and sets ``SPY_STATUS.TIMEOUT``. A block that works never
 reaches it.
 
