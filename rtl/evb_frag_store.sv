@@ -58,13 +58,14 @@ module evb_frag_store
     output ecc_stat_t ecc_stat_o
 );
 
-  localparam int unsigned NumReaders = NumDests + 1;
+  localparam int unsigned NumReaders = NumDests + 2;
   localparam int unsigned WalkerReader = NumDests;
+  localparam int unsigned SpyReader = NumDests + 1;
   localparam int unsigned JobDepth = 2;
   localparam int unsigned JobW = $bits(walk_job_t);
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
 
-  // Descriptor readers, the walker last
+  // Descriptor readers, then the walker and the spy
   logic       [    NumReaders-1:0] reader_valid;
   port_t      [    NumReaders-1:0] reader_port;
   handle_t    [    NumReaders-1:0] reader_handle;
@@ -117,6 +118,9 @@ module evb_frag_store
     reader_valid[WalkerReader]  = walker_desc_valid;
     reader_port[WalkerReader]   = walker_desc_port;
     reader_handle[WalkerReader] = walker_desc_handle;
+    reader_valid[SpyReader]     = spy_desc_rd_valid_i;
+    reader_port[SpyReader]      = spy_desc_rd_port_i;
+    reader_handle[SpyReader]    = spy_desc_rd_handle_i;
   end
 
   evb_desc_store #(
@@ -136,9 +140,13 @@ module evb_frag_store
       .return_o      (reader_return)
   );
 
-  assign desc_rd_ready_o     = reader_ready[NumDests-1:0];
-  assign desc_return_valid_o = reader_return_valid[NumDests-1:0];
-  assign desc_return_o       = reader_return[NumDests-1:0];
+  assign desc_rd_ready_o         = reader_ready[NumDests-1:0];
+  assign desc_return_valid_o     = reader_return_valid[NumDests-1:0];
+  assign desc_return_o           = reader_return[NumDests-1:0];
+
+  assign spy_desc_rd_ready_o     = reader_ready[SpyReader];
+  assign spy_desc_return_valid_o = reader_return_valid[SpyReader];
+  assign spy_desc_return_o       = reader_return[SpyReader];
 
   // Link memory and write queues
   evb_link_store u_link_store (
@@ -249,15 +257,17 @@ module evb_frag_store
 
   // Check the walk job handshakes and the job sources
   `EVB_ASSERT(WalkJobHeld, walk_valid_i && !walk_ready_o |=> walk_valid_i && $stable(walk_i))
-  `EVB_ASSERT(ReleaseJobHeld, release_walk_valid_i && !release_walk_ready_o |=>
-                              release_walk_valid_i && $stable(release_walk_i))
+  `EVB_ASSERT(ReleaseJobHeld,
+              release_walk_valid_i && !release_walk_ready_o |=> release_walk_valid_i && $stable
+              (release_walk_i))
   `EVB_ASSERT(OneJobTaken, !(table_take && release_take))
   `EVB_ASSERT(TableTurnAfterRelease, release_take && table_valid |=> table_valid && !pick_release)
   `EVB_ASSERT(ReleaseTurnAfterTable, table_take && release_valid |=> release_valid && pick_release)
   `EVB_COVER(BothJobSourcesWaiting, table_valid && release_valid)
   `EVB_COVER(ReleaseTakenWhileTableWaits, release_take && table_valid)
   `EVB_ASSERT_KNOWN(ControlKnown, {desc_wr_ready_o, desc_rd_ready_o, desc_return_valid_o,
-                                   link_wr_ready_o, link_block_o, walk_ready_o, walk_done_valid_o,
-                                   free_valid_o, idle_o})
+                                   spy_desc_rd_ready_o, spy_desc_return_valid_o, link_wr_ready_o,
+                                   link_block_o, walk_ready_o, walk_done_valid_o, free_valid_o,
+                                   idle_o})
 
 endmodule

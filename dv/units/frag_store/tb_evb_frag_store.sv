@@ -6,6 +6,8 @@ module tb_evb_frag_store;
   import evb_pkg::*;
 
   localparam int unsigned LinkTestCells = (NumCells >= 4096) ? 512 : NumCells / 8;
+  localparam int unsigned NumDescReaders = NumDests + 1;
+  localparam int unsigned SpyReader = NumDests;
   localparam int unsigned DescWriteBound = 8;
   localparam int unsigned LinkWriteBound = 64;
   localparam int unsigned DrainBound = 64;
@@ -64,12 +66,12 @@ module tb_evb_frag_store;
   handle_t      [      NumPorts-1:0] desc_wr_handle;
   desc_t        [      NumPorts-1:0] desc_wr;
   port_mask_t                        desc_wr_ready;
-  logic         [      NumDests-1:0] desc_rd_valid;
-  port_t        [      NumDests-1:0] desc_rd_port;
-  handle_t      [      NumDests-1:0] desc_rd_handle;
-  logic         [      NumDests-1:0] desc_rd_ready;
-  logic         [      NumDests-1:0] desc_return_valid;
-  desc_t        [      NumDests-1:0] desc_return;
+  logic         [      NumDescReaders-1:0] desc_rd_valid;
+  port_t        [      NumDescReaders-1:0] desc_rd_port;
+  handle_t      [      NumDescReaders-1:0] desc_rd_handle;
+  logic         [      NumDescReaders-1:0] desc_rd_ready;
+  logic         [      NumDescReaders-1:0] desc_return_valid;
+  desc_t        [      NumDescReaders-1:0] desc_return;
   port_mask_t                        link_wr_valid;
   link_write_t  [      NumPorts-1:0] link_wr;
   port_mask_t                        link_wr_ready;
@@ -106,8 +108,8 @@ module tb_evb_frag_store;
   desc_write_t                       desc_wr_queue        [  NumPorts] [         $];
   int                                desc_wr_job          [  NumPorts];
   int                                desc_wr_wait         [  NumPorts];
-  desc_read_t                        desc_rd_queue        [  NumDests] [         $];
-  desc_t                             desc_expect          [  NumDests] [         $];
+  desc_read_t                        desc_rd_queue        [  NumDescReaders] [         $];
+  desc_t                             desc_expect          [  NumDescReaders] [         $];
   link_item_t                        link_wr_queue        [  NumPorts] [         $];
   int                                link_wr_job          [  NumPorts];
   int                                link_wr_wait         [  NumPorts];
@@ -123,7 +125,7 @@ module tb_evb_frag_store;
   int                                directed_due;
   int                                double_queued_reads;
   bit                                handle_busy          [NumHandles];
-  bit                                desc_rd_taken        [  NumDests];
+  bit                                desc_rd_taken        [  NumDescReaders];
   bit                                walk_taken;
   bit                                release_taken;
 
@@ -141,6 +143,7 @@ module tb_evb_frag_store;
   int                                checks;
   int                                desc_writes_done;
   int                                desc_reads_done;
+  int                                spy_desc_reads;
   int                                desc_write_wait_max;
   int                                link_writes_done;
   int                                link_write_wait_max;
@@ -168,12 +171,18 @@ module tb_evb_frag_store;
       .desc_wr_handle_i   (desc_wr_handle),
       .desc_wr_i          (desc_wr),
       .desc_wr_ready_o    (desc_wr_ready),
-      .desc_rd_valid_i    (desc_rd_valid),
-      .desc_rd_port_i     (desc_rd_port),
-      .desc_rd_handle_i   (desc_rd_handle),
-      .desc_rd_ready_o    (desc_rd_ready),
-      .desc_return_valid_o(desc_return_valid),
-      .desc_return_o      (desc_return),
+      .desc_rd_valid_i    (desc_rd_valid[NumDests-1:0]),
+      .desc_rd_port_i     (desc_rd_port[NumDests-1:0]),
+      .desc_rd_handle_i   (desc_rd_handle[NumDests-1:0]),
+      .desc_rd_ready_o    (desc_rd_ready[NumDests-1:0]),
+      .desc_return_valid_o(desc_return_valid[NumDests-1:0]),
+      .desc_return_o      (desc_return[NumDests-1:0]),
+      .spy_desc_rd_valid_i(desc_rd_valid[SpyReader]),
+      .spy_desc_rd_port_i (desc_rd_port[SpyReader]),
+      .spy_desc_rd_handle_i(desc_rd_handle[SpyReader]),
+      .spy_desc_rd_ready_o(desc_rd_ready[SpyReader]),
+      .spy_desc_return_valid_o(desc_return_valid[SpyReader]),
+      .spy_desc_return_o  (desc_return[SpyReader]),
       .link_wr_valid_i    (link_wr_valid),
       .link_wr_i          (link_wr),
       .link_wr_ready_o    (link_wr_ready),
@@ -392,10 +401,10 @@ module tb_evb_frag_store;
     end
 
     // Descriptor reads and returns
-    for (int d = 0; d < NumDests; d++) begin
+    for (int d = 0; d < NumDescReaders; d++) begin
       if (desc_rd_valid[d] && desc_rd_ready[d]) begin
         if (!ref_desc_valid[desc_rd_port[d]][desc_rd_handle[d]]) begin
-          fail($sformatf("egress %0d read an unwritten descriptor", d));
+          fail($sformatf("reader %0d read an unwritten descriptor", d));
         end
         desc_expect[d].push_back(ref_desc[desc_rd_port[d]][desc_rd_handle[d]]);
         desc_rd_taken[d] = 1'b1;
@@ -403,14 +412,15 @@ module tb_evb_frag_store;
       if (desc_return_valid[d]) begin
         checks++;
         if (desc_expect[d].size() == 0) begin
-          fail($sformatf("egress %0d got a descriptor it did not read", d));
+          fail($sformatf("reader %0d got a descriptor it did not read", d));
         end else begin
           desc_t expected;
           expected = desc_expect[d].pop_front();
           if (desc_return[d] !== expected) begin
-            fail($sformatf("egress %0d descriptor %h, expected %h", d, desc_return[d], expected));
+            fail($sformatf("reader %0d descriptor %h, expected %h", d, desc_return[d], expected));
           end
           desc_reads_done++;
+          spy_desc_reads += int'(d == SpyReader);
         end
       end
     end
@@ -685,7 +695,7 @@ module tb_evb_frag_store;
     end
 
     // Descriptor reads
-    for (int d = 0; d < NumDests; d++) begin
+    for (int d = 0; d < NumDescReaders; d++) begin
       if (!desc_rd_valid[d] || desc_rd_taken[d]) begin
         desc_rd_valid[d] = 1'b0;
         desc_rd_taken[d] = 1'b0;
@@ -879,7 +889,7 @@ module tb_evb_frag_store;
         busy |= desc_wr_queue[p].size() > 0 || desc_wr_valid[p];
         busy |= link_wr_queue[p].size() > 0 || link_wr_valid[p];
       end
-      for (int d = 0; d < NumDests; d++) begin
+      for (int d = 0; d < NumDescReaders; d++) begin
         busy |= desc_rd_queue[d].size() > 0 || desc_rd_valid[d] || desc_expect[d].size() > 0;
       end
       busy |= directed_reads.size() > 0 || directed_due > 0;
@@ -932,7 +942,7 @@ module tb_evb_frag_store;
       desc_wr_job[p]  = -1;
       link_wr_job[p]  = -1;
     end
-    for (int d = 0; d < NumDests; d++) begin
+    for (int d = 0; d < NumDescReaders; d++) begin
       desc_rd_queue[d].delete();
       desc_expect[d].delete();
     end
@@ -990,9 +1000,9 @@ module tb_evb_frag_store;
     end
     wait_quiet("descriptor writes", 20000);
 
-    $display("phase: reads by four egresses beside writes to other handles");
+    $display("phase: reads by four egresses and the spy beside writes to other handles");
     desc_read_rate = 80;
-    for (int d = 0; d < NumDests; d++) begin
+    for (int d = 0; d < NumDescReaders; d++) begin
       for (int k = 0; k < 400; k++) begin
         desc_read_t item;
         item.port   = port_t'($urandom_range(0, NumPorts - 1));
@@ -1006,10 +1016,10 @@ module tb_evb_frag_store;
     end
     wait_quiet("descriptor reads", 20000);
 
-    $display("phase: four egresses hammer one bank while its port writes");
+    $display("phase: four egresses and the spy hammer one bank while its port writes");
     desc_read_rate  = 100;
     desc_write_rate = 100;
-    for (int d = 0; d < NumDests; d++) begin
+    for (int d = 0; d < NumDescReaders; d++) begin
       for (int k = 0; k < 200; k++) begin
         desc_read_t item;
         item.port   = port_t'(NumPorts - 1);
@@ -1022,7 +1032,11 @@ module tb_evb_frag_store;
                  random_desc(), -1);
     end
     wait_quiet("descriptor hammer", 20000);
-    $display("  longest descriptor write wait %0d cycles", desc_write_wait_max);
+    $display("  longest descriptor write wait %0d cycles, spy reads %0d", desc_write_wait_max,
+             spy_desc_reads);
+    if (spy_desc_reads == 0) begin
+      fail("the spy read no descriptor");
+    end
   endtask
 
   task automatic phase_links();
@@ -1422,6 +1436,7 @@ module tb_evb_frag_store;
     double_queued_reads = 0;
     desc_writes_done = 0;
     desc_reads_done = 0;
+    spy_desc_reads = 0;
     desc_write_wait_max = 0;
     link_writes_done = 0;
     link_write_wait_max = 0;
@@ -1438,7 +1453,7 @@ module tb_evb_frag_store;
     for (int b = 0; b < NumBanks; b++) begin
       block_cycles[b] = 0;
     end
-    for (int d = 0; d < NumDests; d++) begin
+    for (int d = 0; d < NumDescReaders; d++) begin
       desc_rd_taken[d] = 1'b0;
     end
     for (int h = 0; h < NumHandles; h++) begin
