@@ -67,26 +67,30 @@ module evb_csr
     output logic                           error_queue_full_o,
 
     // Spy control, state and register reads
-    output spy_ctrl_t   spy_ctrl_o,
-    input  logic        spy_armed_i,
-    input  logic        spy_frozen_i,
-    input  logic        spy_freeze_i,
-    input  logic        spy_miss_i,
-    input  event_rec_t  spy_record_i,
-    input  spy_flags_t  spy_flags_i,
-    output logic        spy_req_valid_o,
-    output spy_req_t    spy_req_o,
-    input  logic        spy_rsp_valid_i,
-    input  spy_rsp_t    spy_rsp_i
+    output spy_ctrl_t  spy_ctrl_o,
+    input  logic       spy_armed_i,
+    input  logic       spy_frozen_i,
+    input  logic       spy_freeze_i,
+    input  logic       spy_miss_i,
+    // Only the fields that the record registers show are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  event_rec_t spy_record_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  spy_flags_t spy_flags_i,
+    output logic       spy_req_valid_o,
+    output spy_req_t   spy_req_o,
+    input  logic       spy_rsp_valid_i,
+    input  spy_rsp_t   spy_rsp_i
 );
 
   localparam int unsigned PortStats = 4;
   localparam int unsigned ClassStats = 8;
-  localparam int unsigned GlobalStats = 11;
+  localparam int unsigned GlobalStats = 12;
   localparam int unsigned MonStats = 3;
   localparam int unsigned BusyTimeWords = 8;
   localparam int unsigned LiveWords = 16;
-  localparam int unsigned GlobalWords = 16;
+  localparam int unsigned SpyWords = 12;
+  localparam int unsigned GlobalWords = 17;
   localparam int unsigned ClassWords = 8;
   localparam int unsigned QueueCountW = $clog2(ErrorQueueDepth + 1);
   localparam int unsigned LostW = $clog2(NumErrorSlots + 1);
@@ -120,10 +124,12 @@ module evb_csr
   logic write_commit;
   logic write_reject;
   logic run_start_request;
-  // Only the interrupt cause bits of the merged word are used
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic spy_read;
+  logic spy_read_setup;
+  logic spy_answer;
+  logic spy_wait_q;
+  logic spy_data_q;
   apb_word_t merged;
-  /* verilator lint_on UNUSEDSIGNAL */
   stat_t [BusyTimeWords-1:0] busy_time;
 
   // Configuration
@@ -142,6 +148,16 @@ module evb_csr
   logic [NumIrqCauses-1:0] irq_enable_q;
   logic [NumIrqCauses-1:0] irq_status_view;
   logic err_pop;
+
+  // Spy registers
+  logic spy_arm_q;
+  logic spy_disarm_q;
+  logic spy_unfreeze_q;
+  spy_mode_e spy_mode_q;
+  event_id_t spy_match_q;
+  logic [SpySelectW-1:0] spy_select_q;
+  logic [SpyWordW-1:0] spy_word_q;
+  logic spy_word_step;
 
   // Drained state
   logic drained_now;
@@ -174,6 +190,7 @@ module evb_csr
     logic [3:0] region;
     logic aligned;
     logic live_hit;
+    logic spy_hit;
     logic global_hit;
     logic class_hit;
     logic port_stat_hit;
@@ -183,6 +200,7 @@ module evb_csr
     logic mon_stat_hit;
     logic busy_time_hit;
     apb_word_t [LiveWords-1:0] live_word;
+    apb_word_t [SpyWords-1:0] spy_word;
 
     region = paddr_i[11:8];
     aligned = (paddr_i[1:0] == 2'b00);
@@ -205,11 +223,34 @@ module evb_csr
       live_word[RegErrHead[5:2]+4'(w)] = err_head[w];
     end
 
+    // Spy registers; the descriptor and data words come from the spy itself
+    spy_word = '0;
+    spy_word[RegSpyCtrl[5:2]][SpyCtrlModeLow+:2] = spy_mode_q;
+    spy_word[RegSpyMatch[5:2]] = spy_match_q;
+    spy_word[RegSpyStatus[5:2]][SpyStatusArmed] = spy_armed_i;
+    spy_word[RegSpyStatus[5:2]][SpyStatusFrozen] = spy_frozen_i;
+    spy_word[RegSpyStatus[5:2]][SpyStatusDataError] = spy_flags_i.data_error;
+    spy_word[RegSpyStatus[5:2]][SpyStatusLinkError] = spy_flags_i.link_error;
+    spy_word[RegSpyStatus[5:2]][SpyStatusTimeout] = spy_flags_i.timeout;
+    spy_word[RegSpyCharged[5:2]] = ApbDataW'(spy_charged_i);
+    spy_word[RegSpyEventId[5:2]] = spy_record_i.event_id;
+    spy_word[RegSpyEventInfo[5:2]][BcidW-1:0] = spy_record_i.bcid;
+    spy_word[RegSpyEventInfo[5:2]][16+:ClassW] = spy_record_i.cls;
+    spy_word[RegSpyEventInfo[5:2]][20+:DestW] = spy_record_i.dest;
+    spy_word[RegSpyEventInfo[5:2]][24+:$bits(event_status_t)] = spy_record_i.status;
+    spy_word[RegSpyPorts[5:2]][NumPorts-1:0] = spy_record_i.received;
+    spy_word[RegSpyPorts[5:2]][16+:NumPorts] = spy_record_i.expected;
+    spy_word[RegSpySelect[5:2]][SpySelectW-1:0] = spy_select_q;
+    spy_word[RegSpyWord[5:2]][SpyWordW-1:0] = spy_word_q;
+
     // Decode the groups; the statistics of ports the build lacks read zero
     live_hit = aligned && (region == RegionLive) && (paddr_i[7:6] == 2'b00) &&
         (paddr_i[5:2] != RegErrPop[5:2] + 4'd1);
     mon_charged_hit = aligned && (paddr_i == RegMonCharged);
-    global_hit = aligned && (region == RegionGlobalCfg) && (paddr_i[7:6] == 2'b00);
+    spy_hit = aligned && (region == RegionLive) && (paddr_i[7:6] == RegSpyCtrl[7:6]) &&
+        (paddr_i[5:2] <= RegSpyData[5:2]);
+    global_hit = aligned && (region == RegionGlobalCfg) &&
+        ((paddr_i[7:6] == 2'b00) || (paddr_i[7:2] == RegSpyCells[7:2]));
     class_hit = aligned && (region == RegionClassCfg) && !paddr_i[7] &&
         (paddr_i[4:2] <= ClassMonPrescale[4:2]);
     port_stat_hit = aligned && (region == RegionPortStat);
@@ -221,9 +262,11 @@ module evb_csr
     busy_time_hit = aligned && (region == RegionBusyTime) && (paddr_i[7:5] == 3'b000) &&
         (32'(paddr_i[4:2]) < NumBusyCauses);
 
-    read_mapped = live_hit || mon_charged_hit || global_hit || class_hit || port_stat_hit ||
-        class_stat_hit || global_stat_hit || mon_stat_hit || busy_time_hit;
+    read_mapped = live_hit || mon_charged_hit || spy_hit || global_hit || class_hit ||
+        port_stat_hit || class_stat_hit || global_stat_hit || mon_stat_hit || busy_time_hit;
     read_guarded = global_hit || class_hit;
+    spy_read = spy_hit && ((paddr_i[5:2] == RegSpyFragLen[5:2]) ||
+        (paddr_i[5:2] == RegSpyFragInfo[5:2]) || (paddr_i[5:2] == RegSpyData[5:2]));
 
     // OR the selected words together
     read_value = mon_charged_hit ? ApbDataW'(mon_charged_i) : '0;
@@ -232,8 +275,13 @@ module evb_csr
         read_value = read_value | live_word[w];
       end
     end
+    for (int unsigned w = 0; w < SpyWords; w++) begin
+      if (spy_hit && (paddr_i[5:2] == 4'(w))) begin
+        read_value = read_value | spy_word[w];
+      end
+    end
     for (int unsigned w = 0; w < GlobalWords; w++) begin
-      if (global_hit && (paddr_i[5:2] == 4'(w))) begin
+      if (global_hit && (paddr_i[6:2] == 5'(w))) begin
         read_value = read_value | global_word[w];
       end
     end
@@ -279,25 +327,59 @@ module evb_csr
   assign setup_reject = pwrite_i && read_mapped && (read_guarded || run_start_request) &&
       !drained_now;
 
-  // Register the response in the setup phase for the access phase
+  // Ask the spy for a descriptor or data word in the setup phase. It answers
+  // at most SpyWaitLimit - 1 cycles later and the answer is registered, so
+  // the access phase stays within SpyWaitLimit cycles.
+  assign spy_read_setup = setup && !pwrite_i && spy_read;
+  assign spy_answer = spy_wait_q && spy_rsp_valid_i;
+
+  always_comb begin
+    spy_req_o.port = spy_select_q;
+    spy_req_o.word = spy_word_q;
+    if (paddr_i[5:2] == RegSpyFragLen[5:2]) begin
+      spy_req_o.op = SpyOpLength;
+    end else if (paddr_i[5:2] == RegSpyFragInfo[5:2]) begin
+      spy_req_o.op = SpyOpInfo;
+    end else begin
+      spy_req_o.op = SpyOpData;
+    end
+  end
+
+  assign spy_req_valid_o = spy_read_setup;
+
+  // Register the response in the setup phase for the access phase, or hold
+  // the wait states of a spy read until its answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q   <= 1'b0;
-      addr_q    <= '0;
-      rdata_q   <= '0;
-      pslverr_q <= 1'b0;
-      mapped_q  <= 1'b0;
-      guarded_q <= 1'b0;
-      reject_q  <= 1'b0;
+      ready_q    <= 1'b0;
+      addr_q     <= '0;
+      rdata_q    <= '0;
+      pslverr_q  <= 1'b0;
+      mapped_q   <= 1'b0;
+      guarded_q  <= 1'b0;
+      reject_q   <= 1'b0;
+      spy_wait_q <= 1'b0;
+      spy_data_q <= 1'b0;
     end else begin
-      ready_q   <= 1'b1;
-      rdata_q   <= (setup && !pwrite_i) ? read_value : '0;
-      pslverr_q <= setup && (!read_mapped || setup_reject);
+      if (spy_wait_q) begin
+        ready_q    <= spy_rsp_valid_i;
+        rdata_q    <= (spy_answer && !spy_rsp_i.error) ? spy_rsp_i.data : '0;
+        pslverr_q  <= spy_answer && spy_rsp_i.error;
+        spy_wait_q <= !spy_rsp_valid_i;
+      end else begin
+        ready_q    <= !spy_read_setup;
+        rdata_q    <= (setup && !pwrite_i) ? read_value : '0;
+        pslverr_q  <= setup && (!read_mapped || setup_reject);
+        spy_wait_q <= spy_read_setup;
+      end
       if (setup) begin
         addr_q    <= paddr_i;
         mapped_q  <= read_mapped;
         guarded_q <= read_guarded;
         reject_q  <= setup_reject;
+      end
+      if (spy_read_setup) begin
+        spy_data_q <= (spy_req_o.op == SpyOpData);
       end
     end
   end
@@ -313,9 +395,13 @@ module evb_csr
   always_comb begin
     apb_word_t old_value;
     old_value = '0;
-    if (addr_q == RegIrqEnable) begin
-      old_value[NumIrqCauses-1:0] = irq_enable_q;
-    end
+    case (addr_q)
+      RegIrqEnable: old_value[NumIrqCauses-1:0] = irq_enable_q;
+      RegSpyMatch: old_value = spy_match_q;
+      RegSpySelect: old_value[SpySelectW-1:0] = spy_select_q;
+      RegSpyWord: old_value[SpyWordW-1:0] = spy_word_q;
+      default: ;
+    endcase
     for (int unsigned b = 0; b < ApbDataW / 8; b++) begin
       merged[8*b+:8] = pstrb_i[b] ? pwdata_i[8*b+:8] : old_value[8*b+:8];
     end
@@ -332,6 +418,7 @@ module evb_csr
     irq_set[IrqLeak] = leak_i;
     irq_set[IrqErrRecordLost] = (err_lost != '0);
     irq_set[IrqEccCorrected] = (buffer_ecc_i.corrected != '0) || (link_ecc_i.corrected != '0);
+    irq_set[IrqSpyFrozen] = spy_freeze_i;
     irq_clear = '0;
     if (write_commit && (addr_q == RegIrqStatus)) begin
       irq_clear = merged[NumIrqCauses-1:0];
@@ -361,6 +448,53 @@ module evb_csr
         irq_enable_q <= merged[NumIrqCauses-1:0];
       end
     end
+  end
+
+  // Take the spy writes. The commands pulse in the cycle after the access,
+  // and DISARM wins over ARM in one write.
+  assign spy_word_step = spy_answer && !spy_rsp_i.error && spy_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_arm_q      <= 1'b0;
+      spy_disarm_q   <= 1'b0;
+      spy_unfreeze_q <= 1'b0;
+      spy_mode_q     <= SpyMatchId;
+      spy_match_q    <= '0;
+      spy_select_q   <= '0;
+      spy_word_q     <= '0;
+    end else begin
+      spy_arm_q      <= 1'b0;
+      spy_disarm_q   <= 1'b0;
+      spy_unfreeze_q <= 1'b0;
+      if (write_commit && (addr_q == RegSpyCtrl) && pstrb_i[0]) begin
+        spy_arm_q      <= pwdata_i[SpyCtrlArm] && !pwdata_i[SpyCtrlDisarm];
+        spy_disarm_q   <= pwdata_i[SpyCtrlDisarm];
+        spy_unfreeze_q <= pwdata_i[SpyCtrlRelease];
+        if (pwdata_i[SpyCtrlArm]) begin
+          spy_mode_q <= spy_mode_e'(pwdata_i[SpyCtrlModeLow+:2]);
+        end
+      end
+      if (write_commit && (addr_q == RegSpyMatch)) begin
+        spy_match_q <= merged;
+      end
+      if (write_commit && (addr_q == RegSpySelect)) begin
+        spy_select_q <= merged[SpySelectW-1:0];
+      end
+      if (write_commit && (addr_q == RegSpyWord)) begin
+        spy_word_q <= merged[SpyWordW-1:0];
+      end else if (spy_word_step) begin
+        spy_word_q <= spy_word_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    spy_ctrl_o.arm      = spy_arm_q;
+    spy_ctrl_o.disarm   = spy_disarm_q;
+    spy_ctrl_o.unfreeze = spy_unfreeze_q;
+    spy_ctrl_o.mode     = spy_mode_q;
+    spy_ctrl_o.match    = spy_match_q;
   end
 
   always_comb begin
@@ -429,6 +563,7 @@ module evb_csr
       .mon_stat_i    (mon_stat_i),
       .records_lost_i(err_lost),
       .cfg_reject_i  (write_reject),
+      .spy_miss_i    (spy_miss_i),
       .port_stat_o   (port_stat),
       .class_stat_o  (class_stat),
       .global_stat_o (global_stat),
@@ -446,9 +581,39 @@ module evb_csr
   // Check the APB port
   `EVB_ASSERT(AccessFollowsSetup, access && ready_q |-> $past(psel_i))
   `EVB_ASSERT(ErrorOnlyInAccess, pslverr_o |-> access)
-  `EVB_ASSERT(NoWaitStates, access |-> pready_o)
+  `EVB_ASSERT(NoWaitExceptSpyReads, access && !spy_wait_q |-> pready_o)
+  `EVB_ASSERT(ReadyLowOnlyInSpyRead, !pready_o && $past(rst_ni) |-> access && spy_wait_q)
+  `EVB_ASSERT(SpyWaitOnlyInRead, spy_wait_q |-> access && !pwrite_i)
   `EVB_ASSERT_KNOWN(ApbKnown, {pready_o, pslverr_o, irq_o})
   `EVB_ASSERT_KNOWN(ReadDataKnown, (access && !pwrite_i) ? prdata_o : '0)
+
+  // Check the spy reads
+  `EVB_ASSERT(SpyRequestOnlyInSetup, spy_req_valid_o |-> setup && !pwrite_i && spy_read)
+  `EVB_ASSERT(SpyRequestWaits, spy_req_valid_o |=> spy_wait_q && !spy_req_valid_o)
+  `EVB_ASSERT(SpyOneRequestPerRead, spy_wait_q |-> !spy_req_valid_o)
+  `EVB_ASSERT(SpyAnswerOnlyWaiting, spy_rsp_valid_i |-> spy_wait_q)
+  `EVB_ASSERT(SpyAnswerEndsAccess, spy_answer |=> access && pready_o && !spy_wait_q)
+  `EVB_ASSERT(SpyErrorReadsZero, spy_answer && spy_rsp_i.error |=> prdata_o == '0)
+  `EVB_ASSERT_KNOWN(SpyRequestKnown, {spy_req_valid_o, spy_wait_q})
+  `EVB_COVER(SpyReadWaited, spy_wait_q && $past(spy_wait_q) && !spy_rsp_valid_i)
+  `EVB_COVER(SpyReadError, spy_answer && spy_rsp_i.error)
+  `EVB_COVER(SpyWordStepped, spy_word_step)
+
+`ifndef SYNTHESIS
+  // Count the wait states of each spy read
+  localparam int unsigned WaitCountW = $clog2(SpyWaitLimit + 1);
+  logic [WaitCountW-1:0] wait_count_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+    end else if (spy_wait_q && !spy_rsp_valid_i) begin
+      wait_count_q <= wait_count_q + 1'b1;
+    end else begin
+      wait_count_q <= '0;
+    end
+  end
+  `EVB_ASSERT(SpyAccessWithinLimit, spy_wait_q |-> 32'(wait_count_q) < SpyWaitLimit - 1)
+`endif
 
   // Check the commands and the active copy
   `EVB_ASSERT(RunStartOnlyDrained, run_start_o |-> $past(drained_q))
@@ -457,10 +622,11 @@ module evb_csr
   `EVB_ASSERT(ActiveChangesOnlyDrained, (cfg != $past(cfg)) |-> $past(drained_now))
   `EVB_ASSERT(LeakCheckOnlyDrained, leak_check_o |-> drained_q)
   `EVB_ASSERT(RejectNotCommitted, !(write_reject && write_commit))
-  `EVB_ASSERT(RaisedCauseKept, (irq_set & StickyCauses) != '0 |=> (irq_status_q & $past(
-                               irq_set & StickyCauses)) == $past(irq_set & StickyCauses))
+  `EVB_ASSERT(RaisedCauseKept, (irq_set & StickyCauses) != '0 |=> (irq_status_q & $past
+                               (irq_set & StickyCauses)) == $past(irq_set & StickyCauses))
   `EVB_ASSERT(ErrRecordLevel, irq_status_view[IrqErrRecord] == (err_count != '0))
   `EVB_ASSERT_INIT(ClassesFitMap, NumClasses == 4 && NumPorts <= 16)
-  `EVB_ASSERT_INIT(GlobalWordsFilled, RegMonQuantum[5:2] == 4'(GlobalWords - 1))
+  `EVB_ASSERT_INIT(GlobalWordsFilled, RegSpyCells[6:2] == 5'(GlobalWords - 1))
+  `EVB_ASSERT_INIT(SpyWordsFilled, RegSpyData[5:2] == 4'(SpyWords - 1))
 
 endmodule

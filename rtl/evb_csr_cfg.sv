@@ -5,7 +5,7 @@
 module evb_csr_cfg
   import evb_pkg::*;
 #(
-    localparam int unsigned GlobalWords = 16,
+    localparam int unsigned GlobalWords = 17,
     localparam int unsigned ClassWords  = 8
 ) (
     input logic clk_i,
@@ -58,6 +58,7 @@ module evb_csr_cfg
     reg_cam_t                    cam_xoff;
     reg_cells_t [NumClasses-1:0] reserved_cells;
     reg_cells_t                  mon_cells;
+    reg_cells_t                  spy_cells;
   } count_fields_t;
 
   // Shadow reset values of the shadowed registers
@@ -80,6 +81,7 @@ module evb_csr_cfg
     shadow.mon_dest       = '0;
     shadow.mon_cells      = cell_count_t'(MonCellsReset);
     shadow.mon_quantum    = 16'(MonQuantumReset);
+    shadow.spy_cells      = cell_count_t'(SpyCellsReset);
     for (int unsigned c = 0; c < NumClasses; c++) begin
       shadow.cls[c].lossless        = 1'b1;
       shadow.cls[c].id_ordered      = 1'b0;
@@ -107,6 +109,7 @@ module evb_csr_cfg
     counts.handles_xon    = reg_handles_t'(HandlesXonReset);
     counts.cam_xoff       = reg_cam_t'(CamXoffReset);
     counts.mon_cells      = reg_cells_t'(MonCellsReset);
+    counts.spy_cells      = reg_cells_t'(SpyCellsReset);
     return counts;
   endfunction
 
@@ -149,6 +152,7 @@ module evb_csr_cfg
     cleared.handles_xon    = '0;
     cleared.cam_xoff       = '0;
     cleared.mon_cells      = '0;
+    cleared.spy_cells      = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
       cleared.cls[c].reserved_cells = '0;
     end
@@ -227,6 +231,11 @@ module evb_csr_cfg
     return (monitored && !enabled[mon_dest]) || (mon_cells > reg_cells_t'(NumCells));
   endfunction
 
+  // Check the spy's cap against the buffer
+  function automatic logic spy_invalid(reg_cells_t spy_cells);
+    return spy_cells > reg_cells_t'(NumCells);
+  endfunction
+
   // Gather the prescales of a shadow
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic prescale_t [NumClasses-1:0] prescales(cfg_t shadow);
@@ -239,7 +248,7 @@ module evb_csr_cfg
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Derive the active copy of a shadow in one step, for the reset value only
-  function automatic cfg_t derive(cfg_t shadow, reg_cells_t mon_cells);
+  function automatic cfg_t derive(cfg_t shadow, reg_cells_t mon_cells, reg_cells_t spy_cells);
     cfg_t active;
     wide_cells_t total;
     active = shadow;
@@ -260,7 +269,8 @@ module evb_csr_cfg
       total = total + effective;
     end
     active.invalid = (total > wide_cells_t'(NumCells)) || !window_in_range(shadow.id_window) ||
-        monitor_invalid(prescales(shadow), shadow.dest_enable, shadow.mon_dest, mon_cells);
+        monitor_invalid(prescales(shadow), shadow.dest_enable, shadow.mon_dest, mon_cells) ||
+        spy_invalid(spy_cells);
     return active;
   endfunction
 
@@ -276,7 +286,7 @@ module evb_csr_cfg
   localparam cfg_t ShadowReset = reset_shadow();
   localparam cfg_t ShadowStoredReset = clear_counts(ShadowReset);
   localparam count_fields_t CountsReset = reset_counts();
-  localparam cfg_t ActiveReset = derive(ShadowReset, CountsReset.mon_cells);
+  localparam cfg_t ActiveReset = derive(ShadowReset, CountsReset.mon_cells, CountsReset.spy_cells);
   localparam logic MonitorInvalidReset = monitor_invalid(
       prescales(ShadowReset), ShadowReset.dest_enable, ShadowReset.mon_dest, CountsReset.mon_cells
   );
@@ -308,6 +318,7 @@ module evb_csr_cfg
   logic window_invalid_q;
   logic monitor_invalid_q;
   logic monitor_invalid_next;
+  logic spy_invalid_q;
   logic load_invalid;
   wide_cells_t [NumClasses-1:0] class_reserved;
   wide_cells_t total_reserved;
@@ -323,6 +334,7 @@ module evb_csr_cfg
     shadow_fit.handles_xon    = fit_handles(counts_q.handles_xon);
     shadow_fit.cam_xoff       = fit_cam(counts_q.cam_xoff);
     shadow_fit.mon_cells      = fit_cells(counts_q.mon_cells);
+    shadow_fit.spy_cells      = fit_cells(counts_q.spy_cells);
     for (int unsigned c = 0; c < NumClasses; c++) begin
       shadow_fit.cls[c].reserved_cells = fit_cells(counts_q.reserved_cells[c]);
     end
@@ -347,6 +359,7 @@ module evb_csr_cfg
     global_word_o[RegMonDest[5:2]][DestW-1:0] = shadow_q.mon_dest;
     global_word_o[RegMonCells[5:2]][RegCellsW-1:0] = counts_q.mon_cells;
     global_word_o[RegMonQuantum[5:2]][15:0] = shadow_q.mon_quantum;
+    global_word_o[RegSpyCells[6:2]][RegCellsW-1:0] = counts_q.spy_cells;
 
     class_word_o = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
@@ -369,7 +382,7 @@ module evb_csr_cfg
     class_t cls;
     cls = class_t'(write_addr_i[6:5]);
     if (write_addr_i[11:8] == RegionGlobalCfg) begin
-      old_value = global_word_o[write_addr_i[5:2]];
+      old_value = global_word_o[write_addr_i[6:2]];
     end else begin
       old_value = class_word_o[cls][write_addr_i[4:2]];
     end
@@ -402,6 +415,7 @@ module evb_csr_cfg
           RegMonDest: shadow_d.mon_dest = merged[DestW-1:0];
           RegMonCells: counts_d.mon_cells = merged[RegCellsW-1:0];
           RegMonQuantum: shadow_d.mon_quantum = merged[15:0];
+          RegSpyCells: counts_d.spy_cells = merged[RegCellsW-1:0];
           default: ;
         endcase
       end else begin
@@ -488,8 +502,8 @@ module evb_csr_cfg
     end
   end
 
-  // Check the window range and the monitoring settings as the shadow is
-  // written, so a load needs no wait
+  // Check the window range, the monitoring settings and the spy's cap as the
+  // shadow is written, so a load needs no wait
   assign monitor_invalid_next = monitor_invalid(
       prescales(shadow_d), shadow_d.dest_enable, shadow_d.mon_dest, counts_d.mon_cells
   );
@@ -498,9 +512,11 @@ module evb_csr_cfg
     if (!rst_ni) begin
       window_invalid_q  <= !window_in_range(ShadowReset.id_window);
       monitor_invalid_q <= MonitorInvalidReset;
+      spy_invalid_q     <= spy_invalid(CountsReset.spy_cells);
     end else begin
       window_invalid_q  <= !window_in_range(shadow_d.id_window);
       monitor_invalid_q <= monitor_invalid_next;
+      spy_invalid_q     <= spy_invalid(counts_d.spy_cells);
     end
   end
 
@@ -519,7 +535,7 @@ module evb_csr_cfg
 
   // Load the active copy in every drained cycle
   assign load_invalid = (total_reserved > wide_cells_t'(NumCells)) || window_invalid_q ||
-      monitor_invalid_q;
+      monitor_invalid_q || spy_invalid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,6 +574,7 @@ module evb_csr_cfg
   `EVB_ASSERT(WindowCheckFollowsShadow, window_invalid_q == !window_in_range(shadow_q.id_window))
   `EVB_ASSERT(MonitorCheckFollowsShadow, monitor_invalid_q == monitor_invalid(
               prescales(shadow_q), shadow_q.dest_enable, shadow_q.mon_dest, counts_q.mon_cells))
+  `EVB_ASSERT(SpyCheckFollowsShadow, spy_invalid_q == spy_invalid(counts_q.spy_cells))
   `EVB_ASSERT(ActiveDestinationSet, cfg_q.dest_enable != '0 && cfg_q.num_dests != '0)
   `EVB_ASSERT_INIT(CountFieldsCoverBuild,
                    RegCellsW >= CellCountW && RegHandlesW >= HandleCountW && RegCamW >= CamCountW)

@@ -7,7 +7,7 @@ module evb_csr_stats
 #(
     localparam int unsigned PortStats = 4,
     localparam int unsigned ClassStats = 8,
-    localparam int unsigned GlobalStats = 11,
+    localparam int unsigned GlobalStats = 12,
     localparam int unsigned MonStats = 3,
     localparam int unsigned LostW = $clog2(NumErrorSlots + 1)
 ) (
@@ -34,6 +34,7 @@ module evb_csr_stats
     input mon_stat_t                    mon_stat_i,
     input logic          [   LostW-1:0] records_lost_i,
     input logic                         cfg_reject_i,
+    input logic                         spy_miss_i,
 
     // Counters
     output stat_t [NumPorts-1:0][PortStats-1:0] port_stat_o,
@@ -66,6 +67,7 @@ module evb_csr_stats
   localparam int unsigned GlobalOutOfOrderOpens = 8;
   localparam int unsigned GlobalOutOfOrderFull = 9;
   localparam int unsigned GlobalOutOfWindow = 10;
+  localparam int unsigned GlobalSpyMisses = 11;
   localparam int unsigned MonCopies = 0;
   localparam int unsigned MonSkipsQueue = 1;
   localparam int unsigned MonSkipsCharge = 2;
@@ -91,6 +93,7 @@ module evb_csr_stats
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LostW-1:0] lost_q;
   logic reject_q;
+  logic spy_miss_q;
   mon_stat_t mon_q;
 
   // Increments per counter
@@ -121,6 +124,7 @@ module evb_csr_stats
       egress_q      <= '0;
       lost_q        <= '0;
       reject_q      <= 1'b0;
+      spy_miss_q    <= 1'b0;
       mon_q         <= '0;
     end else if (clear_i) begin
       ingress_q     <= '0;
@@ -133,6 +137,7 @@ module evb_csr_stats
       egress_q      <= '0;
       lost_q        <= '0;
       reject_q      <= 1'b0;
+      spy_miss_q    <= 1'b0;
       mon_q         <= '0;
     end else begin
       ingress_q     <= ingress_stat_i;
@@ -145,6 +150,7 @@ module evb_csr_stats
       egress_q      <= egress_stat_i;
       lost_q        <= records_lost_i;
       reject_q      <= cfg_reject_i;
+      spy_miss_q    <= spy_miss_i;
       mon_q         <= mon_stat_i;
     end
   end
@@ -231,6 +237,7 @@ module evb_csr_stats
     global_step_d[GlobalOutOfOrderOpens] = step_t'(table_q.out_of_order_open);
     global_step_d[GlobalOutOfOrderFull] = step_t'(table_q.out_of_order_full);
     global_step_d[GlobalOutOfWindow] = step_t'(table_q.out_of_window);
+    global_step_d[GlobalSpyMisses] = step_t'(spy_miss_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -13,7 +13,7 @@ module tb_evb_csr;
   localparam int unsigned CamFieldBits = 4;
   localparam int unsigned MapPorts = 16;
   localparam int unsigned QueueDepth = 64;
-  localparam int unsigned GlobalStats = 11;
+  localparam int unsigned GlobalStats = 12;
   localparam int unsigned WindowAddr = 12'h130;
   localparam int unsigned WindowReset = 65536;
   localparam int unsigned WindowMax = 1 << 29;
@@ -24,7 +24,13 @@ module tb_evb_csr;
   localparam int unsigned MonChargedAddr = 12'h040;
   localparam int unsigned MonStatBase = 12'h5C0;
   localparam int unsigned MonStatCount = 3;
-  localparam int DataCauses[4] = '{1, 2, 3, 6};
+  localparam int unsigned SpyCellsAddr = 12'h140;
+  localparam int unsigned SpyMissesAddr = 12'h5AC;
+  localparam int unsigned SpyMissesIndex = 11;
+  localparam int unsigned WaitLimit = 1024;
+  localparam int unsigned NumCauses = 8;
+  localparam int unsigned SpyFrozenCause = 7;
+  localparam int DataCauses[5] = '{1, 2, 3, 6, 7};
   localparam int unsigned NumStats = 4 * NumPorts + 8 * NumClasses + 8;
 
   logic clk;
@@ -75,6 +81,20 @@ module tb_evb_csr;
   error_rec_t [NumErrorSlots-1:0] err;
   logic error_queue_full;
 
+  // Spy side
+  cell_count_t spy_charged;
+  spy_ctrl_t spy_ctrl;
+  logic spy_armed;
+  logic spy_frozen;
+  logic spy_freeze;
+  logic spy_miss;
+  event_rec_t spy_record;
+  spy_flags_t spy_flags;
+  logic spy_req_valid;
+  spy_req_t spy_req;
+  logic spy_rsp_valid;
+  spy_rsp_t spy_rsp;
+
   // Model state
   logic [31:0] shadow_model[int];
   logic [31:0] shadow_model_saved[int];
@@ -83,8 +103,8 @@ module tb_evb_csr;
   logic [31:0] global_model[GlobalStats];
   logic [31:0] mon_model[NumClasses][MonStatCount];
   logic [31:0] queue_model[$][4];
-  logic [6:0] irq_model;
-  logic [6:0] irq_enable_model;
+  logic [NumCauses-1:0] irq_model;
+  logic [NumCauses-1:0] irq_enable_model;
   logic busy_force_model;
   longint unsigned edges;
   int errors;
@@ -96,6 +116,24 @@ module tb_evb_csr;
   int run_starts_seen;
   int leak_checks_seen;
   bit drained_prev;
+
+  // Spy model state
+  spy_req_t spy_requests[$];
+  spy_rsp_t last_answer;
+  int spy_answers;
+  int spy_delay_fixed;
+  int spy_error_percent;
+  int last_delay;
+  int last_access_cycles;
+  bit spy_pending;
+  int spy_countdown;
+  logic [1:0] spy_mode_model;
+  logic [31:0] spy_match_model;
+  logic [3:0] spy_select_model;
+  logic [11:0] spy_word_model;
+  int arm_pulses;
+  int disarm_pulses;
+  int unfreeze_pulses;
 
   evb_csr dut (
       .clk_i             (clk),
@@ -129,6 +167,7 @@ module tb_evb_csr;
       .free_cells_i      (free_cells),
       .cam_used_i        (cam_used),
       .mon_charged_i     (mon_charged),
+      .spy_charged_i     (spy_charged),
       .busy_i            (busy),
       .busy_cause_i      (busy_cause),
       .busy_time_i       (busy_time),
@@ -141,13 +180,121 @@ module tb_evb_csr;
       .mon_stat_i        (mon_stat),
       .err_valid_i       (err_valid),
       .err_i             (err),
-      .error_queue_full_o(error_queue_full)
+      .error_queue_full_o(error_queue_full),
+      .spy_ctrl_o        (spy_ctrl),
+      .spy_armed_i       (spy_armed),
+      .spy_frozen_i      (spy_frozen),
+      .spy_freeze_i      (spy_freeze),
+      .spy_miss_i        (spy_miss),
+      .spy_record_i      (spy_record),
+      .spy_flags_i       (spy_flags),
+      .spy_req_valid_o   (spy_req_valid),
+      .spy_req_o         (spy_req),
+      .spy_rsp_valid_i   (spy_rsp_valid),
+      .spy_rsp_i         (spy_rsp)
   );
 
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
   end
+
+  // Draw the spy's answer delay, counted from the request, mostly short
+  function automatic int draw_delay();
+    if (spy_delay_fixed > 0) return spy_delay_fixed;
+    case ($urandom_range(
+        19
+    ))
+      0: return 1;
+      1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12: return $urandom_range(1, 16);
+      13, 14, 15, 16, 17: return $urandom_range(17, 200);
+      default: return $urandom_range(201, WaitLimit - 1);
+    endcase
+  endfunction
+
+  // Spy model: take each request and answer it once, after the drawn delay,
+  // with a random word or an error
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spy_rsp_valid <= 1'b0;
+      spy_rsp <= '0;
+      spy_pending = 0;
+      spy_requests.delete();
+    end else begin
+      spy_rsp_valid <= 1'b0;
+      if (spy_req_valid) begin
+        if (spy_pending) fail("spy request while another is open");
+        spy_requests.push_back(spy_req);
+        spy_pending = 1;
+        spy_countdown = draw_delay();
+        last_delay = spy_countdown;
+      end
+      if (spy_pending) begin
+        if (spy_countdown == 1) begin
+          spy_rsp_t answer;
+          answer.data  = $urandom();
+          answer.error = ($urandom_range(99) < spy_error_percent);
+          spy_rsp <= answer;
+          spy_rsp_valid <= 1'b1;
+          last_answer = answer;
+          spy_answers++;
+          spy_pending = 0;
+        end else begin
+          spy_countdown--;
+        end
+      end
+    end
+  end
+
+  // Count the spy command pulses; each lasts one cycle
+  always @(posedge clk) begin
+    static spy_ctrl_t last_ctrl;
+    if (rst_n) begin
+      arm_pulses += spy_ctrl.arm;
+      disarm_pulses += spy_ctrl.disarm;
+      unfreeze_pulses += spy_ctrl.unfreeze;
+      if ((spy_ctrl.arm && last_ctrl.arm) || (spy_ctrl.disarm && last_ctrl.disarm) ||
+          (spy_ctrl.unfreeze && last_ctrl.unfreeze)) begin
+        fail("spy command held for two cycles");
+      end
+      last_ctrl = spy_ctrl;
+    end else begin
+      last_ctrl = '0;
+    end
+  end
+
+  // Check the request and answer behind a finished transfer
+  task automatic check_spy_transfer(bit spy_read, logic [11:0] addr, logic [31:0] rdata, bit error,
+                                    int answers_before);
+    spy_req_t request;
+    spy_op_e  expected_op;
+    checks++;
+    if (!spy_read) begin
+      if (spy_requests.size() != 0) begin
+        fail($sformatf("spy request for a transfer at 0x%0h that is not a spy read", addr));
+      end
+      if (spy_answers != answers_before) fail("spy answer outside a spy read");
+      spy_requests.delete();
+      return;
+    end
+    if (spy_requests.size() != 1) begin
+      fail($sformatf("%0d spy requests for one read of 0x%0h", spy_requests.size(), addr));
+      spy_requests.delete();
+      return;
+    end
+    request = spy_requests.pop_front();
+    expected_op = (addr == 12'h0A0) ? SpyOpLength : ((addr == 12'h0A4) ? SpyOpInfo : SpyOpData);
+    expect_equal($sformatf("operation of a read of 0x%0h", addr), request.op, expected_op);
+    expect_equal("port of a spy request", request.port, spy_select_model);
+    expect_equal("word of a spy request", request.word, spy_word_model);
+    expect_equal("spy answers for one read", spy_answers - answers_before, 1);
+    expect_equal($sformatf("pslverr of a read of 0x%0h", addr), error, last_answer.error);
+    expect_equal($sformatf("data of a read of 0x%0h", addr), rdata,
+                 last_answer.error ? 0 : last_answer.data);
+    // The answer is registered, so pready follows it by one cycle
+    expect_equal("access cycles of a spy read", last_access_cycles, last_delay + 1);
+    if (expected_op == SpyOpData && !last_answer.error) spy_word_model = spy_word_model + 1'b1;
+  endtask
 
   // Report a mismatch
   task automatic fail(string what);
@@ -187,6 +334,7 @@ module tb_evb_csr;
       12'h134: return 32'h3;
       12'h138: return (32'd1 << CellFieldBits) - 1;
       12'h13C: return 32'hFFFF;
+      12'h140: return (32'd1 << CellFieldBits) - 1;
       default: ;
     endcase
     if (addr >= 12'h200 && addr < 12'h280) begin
@@ -239,6 +387,7 @@ module tb_evb_csr;
     shadow_model[MonDestAddr] = 0;
     shadow_model[MonCellsAddr] = NumCells / 8;
     shadow_model[MonQuantumAddr] = 16384;
+    shadow_model[SpyCellsAddr] = NumCells / 8;
     for (int c = 0; c < NumClasses; c++) begin
       shadow_model[class_addr(c, 'h00)] = 32'h15;
       shadow_model[class_addr(c, 'h04)] = shadow_mask(12'h100);
@@ -280,9 +429,21 @@ module tb_evb_csr;
     end
   endtask
 
-  // One APB transfer; sample the response in the access phase
+  // Reads of the spy's descriptor and data words, the only ones that can wait
+  function automatic bit is_spy_read(bit write, logic [11:0] addr);
+    return !write && (addr == 12'h0A0 || addr == 12'h0A4 || addr == 12'h0AC);
+  endfunction
+
+  // One APB transfer; sample the response in the access phase, after any
+  // wait states, and check a spy read against the request and answer of the
+  // spy model
   task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strobe,
                      output logic [31:0] rdata, output bit error);
+    int cycles;
+    int answers_before;
+    bit spy_read;
+    spy_read = is_spy_read(write, addr);
+    answers_before = spy_answers;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -292,8 +453,20 @@ module tb_evb_csr;
     pstrb = write ? strobe : 4'b0000;
     @(negedge clk);
     penable = 1'b1;
+    cycles  = 1;
     #1;
-    if (!pready) fail($sformatf("pready low in the access phase at 0x%0h", addr));
+    while (!pready && cycles <= WaitLimit) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    last_access_cycles = cycles;
+    if (!spy_read && cycles != 1) begin
+      fail($sformatf("%0d wait states at 0x%0h", cycles - 1, addr));
+    end
+    if (spy_read && cycles > WaitLimit) begin
+      fail($sformatf("spy read at 0x%0h took %0d access cycles", addr, cycles));
+    end
     rdata = prdata;
     error = pslverr;
     @(posedge clk);
@@ -301,6 +474,7 @@ module tb_evb_csr;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
+    check_spy_transfer(spy_read, addr, rdata, error, answers_before);
   endtask
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe,
@@ -345,6 +519,7 @@ module tb_evb_csr;
       if (double_free != 0) irq_model[2] = 1'b1;
       if (leak) irq_model[3] = 1'b1;
       if (buffer_ecc.corrected != 0 || link_ecc.corrected != 0) irq_model[6] = 1'b1;
+      if (spy_freeze) irq_model[SpyFrozenCause] = 1'b1;
       if (run_start) run_starts_seen++;
       if (leak_check) begin
         leak_checks_seen++;
@@ -393,6 +568,7 @@ module tb_evb_csr;
     global_model[8] += table_stat.out_of_order_open;
     global_model[9] += table_stat.out_of_order_full;
     global_model[10] += table_stat.out_of_window;
+    global_model[SpyMissesIndex] += spy_miss;
   endtask
 
   // Queue records in slot order, losing those that find the queue full
@@ -429,6 +605,13 @@ module tb_evb_csr;
     leak_cells = '0;
     err_valid = '0;
     err = '0;
+    spy_charged = '0;
+    spy_armed = 1'b0;
+    spy_frozen = 1'b0;
+    spy_freeze = 1'b0;
+    spy_miss = 1'b0;
+    spy_record = '0;
+    spy_flags = '0;
     forever begin
       @(negedge clk);
       if (pulses_on) begin
@@ -455,6 +638,8 @@ module tb_evb_csr;
         double_free = 3'($urandom_range(NumFreeSlots));
         leak = ($urandom_range(9) == 0);
         leak_cells = cell_count_t'($urandom_range(NumCells));
+        spy_miss = ($urandom_range(3) == 0);
+        spy_freeze = ($urandom_range(29) == 0);
       end else begin
         ingress_stat = '0;
         table_stat = '0;
@@ -464,6 +649,8 @@ module tb_evb_csr;
         link_ecc = '0;
         double_free = '0;
         leak = 1'b0;
+        spy_miss = 1'b0;
+        spy_freeze = 1'b0;
       end
       if (records_on) begin
         for (int s = 0; s < NumErrorSlots; s++) begin
@@ -482,7 +669,9 @@ module tb_evb_csr;
     mon_stat_t choices;
     choices = '0;
     for (int s = 0; s < NumCommitSlots; s++) begin
-      case ($urandom_range(4))
+      case ($urandom_range(
+          4
+      ))
         0: choices.copied[s] = 1'b1;
         1: choices.skip_queue[s] = 1'b1;
         2: choices.skip_charge[s] = 1'b1;
@@ -515,7 +704,7 @@ module tb_evb_csr;
     dests = 4'(shadow_model[12'h108]);
     if (dests == 0) dests = 4'b0001;
     if (monitored && !dests[shadow_model[MonDestAddr]]) return 0;
-    return shadow_model[MonCellsAddr] <= NumCells;
+    return shadow_model[MonCellsAddr] <= NumCells && shadow_model[SpyCellsAddr] <= NumCells;
   endfunction
 
   // Check the active copy against a derivation written from the specification
@@ -547,6 +736,7 @@ module tb_evb_csr;
     expect_equal({when, " mon_dest"}, cfg.mon_dest, shadow_model[MonDestAddr]);
     expect_equal({when, " mon_cells"}, cfg.mon_cells, fitted(shadow_model[MonCellsAddr], CellBits));
     expect_equal({when, " mon_quantum"}, cfg.mon_quantum, shadow_model[MonQuantumAddr]);
+    expect_equal({when, " spy_cells"}, cfg.spy_cells, fitted(shadow_model[SpyCellsAddr], CellBits));
     for (int c = 0; c < NumClasses; c++) begin
       logic [31:0] ctrl;
       logic [NumPorts-1:0] expected_enabled;
@@ -625,10 +815,11 @@ module tb_evb_csr;
     for (int p = 0; p < MapPorts; p++) begin
       for (int k = 0; k < 4; k++) read_expect(12'h400 + 16 * p + 4 * k, 0, "port statistic");
     end
-    for (int a = 12'h500; a < 12'h580 + 4 * GlobalStats; a += 4) read_expect(12'(a), 0, "statistic");
+    for (int a = 12'h500; a < 12'h580 + 4 * GlobalStats; a += 4)
+      read_expect(12'(a), 0, "statistic");
     for (int c = 0; c < NumClasses; c++) begin
-      for (int k = 0; k < MonStatCount; k++) read_expect(12'(MonStatBase + 16 * c + 4 * k), 0,
-                                                         "monitoring statistic");
+      for (int k = 0; k < MonStatCount; k++)
+      read_expect(12'(MonStatBase + 16 * c + 4 * k), 0, "monitoring statistic");
     end
     read_expect(MonChargedAddr, 0, "MON_CHARGED");
     check_active("reset");
@@ -652,7 +843,9 @@ module tb_evb_csr;
       // Keep most writes to sane values so the configuration stays valid often
       if ($urandom_range(3) != 0 && addr >= 12'h200) data = data & 32'h0000_001F;
       if ($urandom_range(3) != 0 && addr == WindowAddr) data = data >> $urandom_range(2, 31);
-      if ($urandom_range(3) != 0 && addr == MonCellsAddr) data = data >> $urandom_range(17, 31);
+      if ($urandom_range(3) != 0 && (addr == MonCellsAddr || addr == SpyCellsAddr)) begin
+        data = data >> $urandom_range(17, 31);
+      end
       for (int b = 0; b < 4; b++) begin
         merged[8*b+:8] = strobe[b] ? data[8*b+:8] : shadow_model[addr][8*b+:8];
       end
@@ -728,7 +921,9 @@ module tb_evb_csr;
       end else if (i < 16) begin
         addr = 12'(MonStatBase + 16 * (i % 4) + 12);
       end else if (i < 20) begin
-        addr = (i < 18) ? 12'h044 : 12'h140;
+        addr = (i < 18) ? 12'h044 : 12'h144;
+      end else if (i < 28) begin
+        addr = (i < 26) ? 12'h0B0 : 12'h0BC;
       end else if (i < 24) begin
         addr = 12'(class_addr(i % 4, 'h1C));
       end
@@ -746,7 +941,8 @@ module tb_evb_csr;
   function automatic bit is_mapped(logic [11:0] addr);
     if (addr[1:0] != 0) return 0;
     if (addr <= 12'h028 || (addr >= 12'h030 && addr <= 12'h03C) || addr == MonChargedAddr) return 1;
-    if (addr >= 12'h100 && addr <= 12'h13C) return 1;
+    if (addr >= 12'h080 && addr <= 12'h0AC) return 1;
+    if (addr >= 12'h100 && addr <= SpyCellsAddr) return 1;
     if (addr >= 12'h200 && addr < 12'h280 && (addr & 12'h1F) <= 12'h18) return 1;
     if (addr >= MonStatBase && addr < 12'h600 && (addr & 12'hC) != 12'hC) return 1;
     if (addr >= 12'h400 && addr < 12'h400 + 16 * MapPorts) return 1;
@@ -781,8 +977,8 @@ module tb_evb_csr;
       read_expect(addr, shadow_model[addr], "shadow after rejected write");
       if (cfg != held) fail("active configuration changed while not drained");
       // Live registers stay writable
-      apb_write(12'h010, 32'h7F, 4'h1, 1'b0);
-      irq_enable_model = 7'h7F;
+      apb_write(12'h010, 32'hFF, 4'h1, 1'b0);
+      irq_enable_model = 8'hFF;
       set_drained(1);
       repeat (3) @(posedge clk);
     end
@@ -925,14 +1121,16 @@ module tb_evb_csr;
   // Interrupt causes, enables and W1C
   task automatic test_interrupts();
     $display("tb_evb_csr: interrupts");
-    apb_write(12'h00C, 32'h7F, 4'h1, 1'b0);
+    apb_write(12'h00C, 32'hFF, 4'h1, 1'b0);
     irq_model = '0;
     apb_write(12'h010, 32'h0, 4'h1, 1'b0);
     irq_enable_model = '0;
     read_expect(12'h00C, 0, "IRQ_STATUS cleared");
-    for (int cause = 0; cause < 7; cause++) begin
+    for (int cause = 0; cause < NumCauses; cause++) begin
       if (cause == 0 || cause == 4 || cause == 5) continue;
+      // Drive after the stimulus process, which also writes at the falling edge
       @(negedge clk);
+      #2;
       case (cause)
         1: buffer_ecc.uncorrectable = 2'b01;
         2: double_free = 3'd1;
@@ -940,13 +1138,16 @@ module tb_evb_csr;
           leak = 1'b1;
           leak_cells = 3;
         end
+        SpyFrozenCause: spy_freeze = 1'b1;
         default: link_ecc.corrected = 2'b10;
       endcase
       @(negedge clk);
+      #2;
       buffer_ecc = '0;
       link_ecc = '0;
       double_free = '0;
       leak = 1'b0;
+      spy_freeze = 1'b0;
       irq_model[cause] = 1'b1;
       #1;
       if (irq) fail($sformatf("irq_o high with cause %0d not enabled", cause));
@@ -1009,6 +1210,7 @@ module tb_evb_csr;
             err = '0;
             err[0].kind = error_type_e'(1);
           end
+          SpyFrozenCause: spy_freeze = 1'b1;
           default: link_ecc.corrected = 2'b01;
         endcase
         #2;
@@ -1020,6 +1222,7 @@ module tb_evb_csr;
         double_free = '0;
         leak = 1'b0;
         err_valid = '0;
+        spy_freeze = 1'b0;
       end
     join
     checks++;
@@ -1029,7 +1232,7 @@ module tb_evb_csr;
   // A cause raised in the cycle of the write that clears it stays set
   task automatic test_interrupt_meets_clear();
     $display("tb_evb_csr: interrupt causes raised as they are cleared");
-    apb_write(12'h00C, 32'h7F, 4'h1, 1'b0);
+    apb_write(12'h00C, 32'hFF, 4'h1, 1'b0);
     irq_model = '0;
     read_expect(12'h00C, 0, "IRQ_STATUS before the meets");
 
@@ -1039,15 +1242,15 @@ module tb_evb_csr;
         int cause;
         cause = DataCauses[i];
         apb_write(12'h010, 32'(1 << cause), 4'h1, 1'b0);
-        irq_enable_model = 7'(1 << cause);
+        irq_enable_model = 8'(1 << cause);
         if (pending != 0) begin
           raise_in_clear_cycle(cause, 32'h0);
           read_expect(12'h00C, 32'(1 << cause), "IRQ_STATUS with the cause pending");
         end
-        raise_in_clear_cycle(cause, 32'h7F);
-        irq_model = 7'(1 << cause);
-        read_expect(12'h00C, 32'(irq_model), $sformatf("IRQ_STATUS after cause %0d met its clear",
-                                                       cause));
+        raise_in_clear_cycle(cause, 32'hFF);
+        irq_model = 8'(1 << cause);
+        read_expect(12'h00C, 32'(irq_model), $sformatf(
+                    "IRQ_STATUS after cause %0d met its clear", cause));
         #1;
         if (!irq) fail($sformatf("irq_o low after cause %0d met its clear", cause));
         apb_write(12'h00C, 32'(1 << cause), 4'h1, 1'b0);
@@ -1161,9 +1364,9 @@ module tb_evb_csr;
     status_expect(1'b0, "with 0x1200");
 
     // The word above the global shadowed block is not mapped
-    apb_read(12'h140, data, error);
-    expect_equal("pslverr of a read at 0x140", 64'(error), 1);
-    expect_equal("data of a read at 0x140", data, 0);
+    apb_read(12'h144, data, error);
+    expect_equal("pslverr of a read at 0x144", 64'(error), 1);
+    expect_equal("data of a read at 0x144", data, 0);
 
     // Writes under traffic are rejected and leave both copies
     foreach (values[i]) begin
@@ -1442,6 +1645,423 @@ module tb_evb_csr;
     read_counters("monitoring after clear");
   endtask
 
+  // Expected read value of a spy register from the model and the spy's inputs
+  function automatic logic [31:0] spy_expected(logic [11:0] addr);
+    logic [31:0] value;
+    value = 0;
+    case (addr)
+      12'h080: value[5:4] = spy_mode_model;
+      12'h084: value = spy_match_model;
+      12'h088:
+      value[4:0] = {
+        spy_flags.timeout, spy_flags.link_error, spy_flags.data_error, spy_frozen, spy_armed
+      };
+      12'h08C: value = 32'(spy_charged);
+      12'h090: value = spy_record.event_id;
+      12'h094: begin
+        value[11:0] = spy_record.bcid;
+        value[17:16] = spy_record.cls;
+        value[21:20] = spy_record.dest;
+        value[28:24] = {
+          spy_record.status.partial,
+          spy_record.status.truncated,
+          spy_record.status.bcid_mismatch,
+          spy_record.status.fragment_error,
+          spy_record.status.data_error
+        };
+      end
+      12'h098: value = {16'(spy_record.expected), 16'(spy_record.received)};
+      12'h09C: value[3:0] = spy_select_model;
+      12'h0A8: value[11:0] = spy_word_model;
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  // Merge written bytes into a model value
+  function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
+                                              logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+    return merged;
+  endfunction
+
+  // Write a spy register, update the model, and check the commands and the
+  // arming values in the cycle after the access phase
+  task automatic spy_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
+    bit arm;
+    bit disarm;
+    bit unfreeze;
+    arm = 0;
+    disarm = 0;
+    unfreeze = 0;
+    apb_write(addr, data, strobe, 1'b0);
+    case (addr)
+      12'h080: begin
+        if (strobe[0]) begin
+          arm = data[0] && !data[1];
+          disarm = data[1];
+          unfreeze = data[2];
+          if (data[0]) spy_mode_model = data[5:4];
+        end
+      end
+      12'h084: spy_match_model = merge_bytes(spy_match_model, data, strobe);
+      12'h09C: spy_select_model = 4'(merge_bytes(32'(spy_select_model), data, strobe));
+      12'h0A8: spy_word_model = 12'(merge_bytes(32'(spy_word_model), data, strobe));
+      default: ;
+    endcase
+    expect_equal($sformatf("arm pulse after 0x%0h written with 0x%0h", addr, data), spy_ctrl.arm,
+                 arm);
+    expect_equal("disarm pulse", spy_ctrl.disarm, disarm);
+    expect_equal("unfreeze pulse", spy_ctrl.unfreeze, unfreeze);
+    expect_equal("mode after a write", spy_ctrl.mode, spy_mode_model);
+    expect_equal("match after a write", spy_ctrl.match, spy_match_model);
+    @(posedge clk);
+    #1;
+    if (spy_ctrl.arm || spy_ctrl.disarm || spy_ctrl.unfreeze) begin
+      fail("spy command still high two cycles after the write");
+    end
+  endtask
+
+  task automatic spy_read_expect(logic [11:0] addr, string what);
+    read_expect(addr, spy_expected(addr), what);
+  endtask
+
+  // Drive the spy's state and record with random values
+  task automatic spy_random_state();
+    @(negedge clk);
+    spy_armed   = $urandom_range(1);
+    spy_frozen  = $urandom_range(1);
+    spy_flags   = spy_flags_t'($urandom());
+    spy_charged = cell_count_t'($urandom_range(NumCells));
+    spy_record  = event_rec_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+  endtask
+
+  // Reset values, masks, strobes and commands of the live spy registers
+  task automatic test_spy_registers(int count);
+    logic [11:0] writable[4];
+    logic [11:0] read_only[8];
+    int arms;
+    int disarms;
+    int unfreezes;
+    $display("tb_evb_csr: spy registers after reset");
+    for (int a = 12'h080; a <= 12'h09C; a += 4) read_expect(12'(a), 0, "spy register after reset");
+    read_expect(12'h0A8, 0, "SPY_WORD after reset");
+    read_expect(SpyCellsAddr, NumCells / 8, "SPY_CELLS after reset");
+    read_expect(SpyMissesAddr, global_model[SpyMissesIndex], "SPY_MISSES");
+    expect_equal("spy mode after reset", spy_ctrl.mode, 0);
+    expect_equal("spy match after reset", spy_ctrl.match, 0);
+
+    $display("tb_evb_csr: spy register writes with strobes");
+    writable = '{12'h080, 12'h084, 12'h09C, 12'h0A8};
+    read_only = '{12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h0A0, 12'h0A4, 12'h0AC};
+    arms = arm_pulses;
+    disarms = disarm_pulses;
+    unfreezes = unfreeze_pulses;
+    for (int i = 0; i < count; i++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      logic [ 3:0] strobe;
+      if ($urandom_range(3) == 0) begin
+        addr = read_only[$urandom_range(7)];
+        if ($urandom_range(1) == 0) spy_random_state();
+      end else begin
+        addr = writable[$urandom_range(3)];
+      end
+      data   = $urandom();
+      strobe = ($urandom_range(2) == 0) ? 4'($urandom()) : 4'hF;
+      spy_write(addr, data, strobe);
+      if (addr == 12'h080 && strobe[0]) begin
+        arms += data[0] && !data[1];
+        disarms += data[1];
+        unfreezes += data[2];
+      end
+      if (is_spy_read(1'b0, addr)) begin
+        spy_read_expect(writable[$urandom_range(3)], "spy register after a write");
+      end else begin
+        spy_read_expect(addr, "spy register after a write");
+      end
+    end
+    repeat (2) @(posedge clk);
+    expect_equal("arm pulses", arm_pulses, arms);
+    expect_equal("disarm pulses", disarm_pulses, disarms);
+    expect_equal("unfreeze pulses", unfreeze_pulses, unfreezes);
+
+    // Each command alone and with the others, MODE only with ARM
+    spy_write(12'h080, 32'h31, 4'h1);
+    spy_read_expect(12'h080, "SPY_CTRL after ARM with mode 3");
+    spy_write(12'h080, 32'h24, 4'hF);
+    spy_read_expect(12'h080, "SPY_CTRL after RELEASE with mode 2 written");
+    spy_write(12'h080, 32'h12, 4'hF);
+    spy_read_expect(12'h080, "SPY_CTRL after DISARM with mode 1 written");
+    spy_write(12'h080, 32'h23, 4'hF);
+    spy_read_expect(12'h080, "SPY_CTRL after ARM and DISARM with mode 2");
+    spy_write(12'h080, 32'h07, 4'hE);
+    spy_read_expect(12'h080, "SPY_CTRL after a write without its byte strobe");
+    spy_write(12'h080, 32'h05, 4'h1);
+    spy_read_expect(12'h080, "SPY_CTRL after ARM and RELEASE with mode 0");
+
+    // State and record registers as the spy drives them
+    $display("tb_evb_csr: spy status and record registers");
+    for (int i = 0; i < count / 4; i++) begin
+      spy_random_state();
+      for (int a = 12'h088; a <= 12'h098; a += 4) spy_read_expect(12'(a), "spy state register");
+    end
+    @(negedge clk);
+    spy_armed   = 1'b0;
+    spy_frozen  = 1'b0;
+    spy_flags   = '0;
+    spy_charged = '0;
+  endtask
+
+  // Descriptor and data reads with wait states, answered after random delays
+  task automatic test_spy_reads(int count);
+    logic [11:0] reads[3];
+    logic [31:0] data;
+    bit error;
+    int waited;
+    $display("tb_evb_csr: spy reads with wait states");
+    reads = '{12'h0A0, 12'h0A4, 12'h0AC};
+    spy_error_percent = 20;
+    waited = 0;
+    for (int i = 0; i < count; i++) begin
+      case ($urandom_range(
+          9
+      ))
+        0: spy_write(12'h09C, $urandom(), 4'hF);
+        1: spy_write(12'h0A8, $urandom(), 4'($urandom()));
+        2: spy_read_expect(12'h0A8, "SPY_WORD between spy reads");
+        default: ;
+      endcase
+      apb_read(reads[$urandom_range(2)], data, error);
+      if (last_access_cycles > 2) waited++;
+    end
+    checks++;
+    if (waited < count / 4) fail($sformatf("only %0d spy reads had more than one wait", waited));
+    spy_read_expect(12'h0A8, "SPY_WORD after the reads");
+
+    // The longest answer the spy may give, and the shortest
+    $display("tb_evb_csr: spy reads at the wait limit");
+    spy_error_percent = 0;
+    spy_delay_fixed   = WaitLimit - 1;
+    apb_read(12'h0AC, data, error);
+    expect_equal("access cycles at the wait limit", last_access_cycles, WaitLimit);
+    spy_error_percent = 100;
+    apb_read(12'h0A4, data, error);
+    expect_equal("access cycles of an error at the wait limit", last_access_cycles, WaitLimit);
+    spy_delay_fixed = 1;
+    apb_read(12'h0A0, data, error);
+    expect_equal("access cycles of the quickest answer", last_access_cycles, 2);
+
+    // SPY_WORD wraps after its last value, and an error leaves it
+    $display("tb_evb_csr: SPY_WORD steps");
+    spy_write(12'h0A8, 32'hFFFF_FFFE, 4'h3);
+    spy_error_percent = 0;
+    for (int i = 0; i < 3; i++) apb_read(12'h0AC, data, error);
+    expect_equal("SPY_WORD model after the wrap", spy_word_model, 1);
+    spy_read_expect(12'h0A8, "SPY_WORD after the wrap");
+    spy_error_percent = 100;
+    apb_read(12'h0AC, data, error);
+    spy_read_expect(12'h0A8, "SPY_WORD after a data read with an error");
+    spy_error_percent = 0;
+    apb_read(12'h0A0, data, error);
+    apb_read(12'h0A4, data, error);
+    spy_read_expect(12'h0A8, "SPY_WORD after descriptor reads");
+    spy_delay_fixed   = 0;
+    spy_error_percent = 20;
+  endtask
+
+  // Live spy writes are taken while the block is not drained, and a write of
+  // SPY_CELLS is rejected
+  task automatic test_spy_not_drained();
+    logic [31:0] data;
+    bit error;
+    $display("tb_evb_csr: spy writes while not drained");
+    set_drained(0);
+    repeat (2) @(posedge clk);
+    spy_write(12'h084, $urandom(), 4'hF);
+    spy_write(12'h09C, $urandom(), 4'hF);
+    spy_write(12'h0A8, $urandom(), 4'hF);
+    spy_write(12'h080, 32'h21, 4'hF);
+    spy_write(12'h080, 32'h04, 4'hF);
+    for (int a = 12'h080; a <= 12'h09C; a += 4) spy_read_expect(12'(a), "spy register");
+    apb_read(12'h0A0, data, error);
+    apb_read(12'h0A4, data, error);
+    apb_read(12'h0AC, data, error);
+    apb_write(SpyCellsAddr, 32'h1, 4'hF, 1'b1);
+    global_model[5]++;
+    irq_model[0] = 1'b1;
+    read_expect(SpyCellsAddr, shadow_model[SpyCellsAddr], "SPY_CELLS after a rejected write");
+    set_drained(1);
+    repeat (3) @(posedge clk);
+    #1;
+    check_active("after a rejected SPY_CELLS write");
+    read_expect(12'h594, global_model[5], "CFG_REJECTS after a rejected SPY_CELLS write");
+    apb_write(12'h00C, 32'h1, 4'h1, 1'b0);
+    irq_model[0] = 1'b0;
+  endtask
+
+  // SPY_CELLS is shadowed, saturates into the build and makes the
+  // configuration invalid above the number of cells
+  task automatic test_spy_cells();
+    $display("tb_evb_csr: SPY_CELLS");
+    read_expect(SpyCellsAddr, shadow_model[SpyCellsAddr], "SPY_CELLS");
+    monitor_case(SpyCellsAddr, NumCells, 1'b0, "SPY_CELLS equal to the cells");
+    monitor_case(SpyCellsAddr, NumCells + 1, 1'b1, "SPY_CELLS one above the cells");
+    monitor_case(SpyCellsAddr, 32'hFFFF_FFFF, 1'b1, "SPY_CELLS of all ones");
+    monitor_case(MonCellsAddr, NumCells + 1, 1'b1, "MON_CELLS and SPY_CELLS both above");
+    monitor_case(SpyCellsAddr, 0, 1'b1, "SPY_CELLS zero and MON_CELLS above");
+    monitor_case(MonCellsAddr, NumCells / 8, 1'b0, "MON_CELLS back");
+    monitor_case(SpyCellsAddr, 32'h0001_0000, 1'b0, "SPY_CELLS of bit 16 alone");
+    apb_write(SpyCellsAddr, 32'h0000_1234, 4'h2, 1'b0);
+    shadow_model[SpyCellsAddr] = 32'h1200;
+    read_expect(SpyCellsAddr, 32'h1200, "SPY_CELLS after a byte write");
+    @(posedge clk);
+    #1;
+    check_active("SPY_CELLS after a byte write");
+    monitor_case(SpyCellsAddr, NumCells / 8, 1'b0, "SPY_CELLS reset value");
+  endtask
+
+  // SPY_MISSES counts each miss pulse and clears with the statistics
+  task automatic test_spy_misses();
+    bit meet;
+    $display("tb_evb_csr: SPY_MISSES");
+    apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+    repeat (4) @(posedge clk);
+    read_expect(SpyMissesAddr, 0, "SPY_MISSES after a clear");
+    for (int i = 0; i < 23; i++) begin
+      @(negedge clk);
+      #2;
+      spy_miss = 1'b1;
+      @(negedge clk);
+      #2;
+      spy_miss = 1'b0;
+      repeat ($urandom_range(2)) @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    read_expect(SpyMissesAddr, 23, "SPY_MISSES after 23 misses");
+    expect_equal("model SPY_MISSES", global_model[SpyMissesIndex], 23);
+    read_expect(12'h5A8, global_model[10], "OUT_OF_WINDOW_FRAGS beside SPY_MISSES");
+
+    // Misses before, in and after the cycle of the clear: only the last counts
+    meet = 1'b0;
+    fork
+      apb_write(12'h004, 32'h4, 4'h1, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        for (int k = 0; k < 3; k++) begin
+          #2;
+          spy_miss = 1'b1;
+          if (k == 1) meet = stats_clear;
+          @(negedge clk);
+        end
+        #2;
+        spy_miss = 1'b0;
+      end
+    join
+    checks++;
+    if (!meet) fail("spy miss did not meet the clear");
+    repeat (4) @(posedge clk);
+    read_expect(SpyMissesAddr, 1, "SPY_MISSES after a miss met the clear");
+    expect_equal("model SPY_MISSES after the meet", global_model[SpyMissesIndex], 1);
+  endtask
+
+  // SPY_FROZEN interrupt cause
+  task automatic test_spy_interrupt();
+    $display("tb_evb_csr: SPY_FROZEN interrupt");
+    apb_write(12'h00C, 32'hFF, 4'h1, 1'b0);
+    irq_model = '0;
+    apb_write(12'h010, 32'h80, 4'h1, 1'b0);
+    irq_enable_model = 8'h80;
+    read_expect(12'h010, 32'h80, "IRQ_ENABLE with SPY_FROZEN");
+    #1;
+    if (irq) fail("irq_o high before a freeze");
+    @(negedge clk);
+    #2;
+    spy_freeze = 1'b1;
+    @(negedge clk);
+    #2;
+    spy_freeze = 1'b0;
+    #1;
+    if (!irq) fail("irq_o low after a freeze with SPY_FROZEN enabled");
+    read_expect(12'h00C, 32'h80, "IRQ_STATUS after a freeze");
+    apb_write(12'h00C, 32'h7F, 4'h1, 1'b0);
+    read_expect(12'h00C, 32'h80, "IRQ_STATUS after clearing the other causes");
+    apb_write(12'h00C, 32'h80, 4'h2, 1'b0);
+    read_expect(12'h00C, 32'h80, "IRQ_STATUS after a write without its byte strobe");
+    apb_write(12'h00C, 32'h80, 4'h1, 1'b0);
+    irq_model = '0;
+    read_expect(12'h00C, 0, "IRQ_STATUS after SPY_FROZEN was cleared");
+    #1;
+    if (irq) fail("irq_o high after SPY_FROZEN was cleared");
+    apb_write(12'h010, 32'h0, 4'h1, 1'b0);
+    irq_enable_model = '0;
+  endtask
+
+  // Reset in the wait states of a spy read, then an access in the first
+  // cycle after the reset
+  task automatic test_spy_reset();
+    logic [31:0] data;
+    bit error;
+    $display("tb_evb_csr: reset during a spy read");
+    spy_write(12'h0A8, 32'h0000_0123, 4'hF);
+    spy_write(12'h09C, 32'h0000_0002, 4'hF);
+    spy_write(12'h080, 32'h0000_0021, 4'hF);
+    spy_delay_fixed = 500;
+    fork
+      begin : read_under_reset
+        apb_read(12'h0AC, data, error);
+      end
+      begin
+        repeat (100) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    #1;
+    if (pready || pslverr || irq) fail("APB outputs not idle in reset");
+    if (spy_req_valid) fail("spy request in reset");
+    reset_model();
+    spy_reset_model();
+    repeat (3) @(posedge clk);
+    spy_delay_fixed = 0;
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      read_expect(12'h0A8, 0, "SPY_WORD in the first cycle after reset");
+    join
+    for (int a = 12'h080; a <= 12'h09C; a += 4) spy_read_expect(12'(a), "spy register after reset");
+    read_expect(SpyCellsAddr, NumCells / 8, "SPY_CELLS after reset");
+    read_expect(12'h00C, 0, "IRQ_STATUS after reset");
+    spy_error_percent = 0;
+    apb_read(12'h0AC, data, error);
+    spy_read_expect(12'h0A8, "SPY_WORD after a read following the reset");
+    spy_error_percent = 20;
+  endtask
+
+  task automatic spy_reset_model();
+    spy_mode_model   = 0;
+    spy_match_model  = 0;
+    spy_select_model = 0;
+    spy_word_model   = 0;
+  endtask
+
+  task automatic test_spy();
+    test_spy_registers(200);
+    test_spy_reads(300);
+    test_spy_not_drained();
+    test_spy_cells();
+    test_spy_misses();
+    test_spy_interrupt();
+  endtask
+
   // Leak check pulses once on each entry to drained
   task automatic test_leak_check();
     int count_before;
@@ -1467,6 +2087,13 @@ module tb_evb_csr;
     run_starts_seen = 0;
     leak_checks_seen = 0;
     drained_prev = 0;
+    spy_answers = 0;
+    spy_delay_fixed = 0;
+    spy_error_percent = 20;
+    arm_pulses = 0;
+    disarm_pulses = 0;
+    unfreeze_pulses = 0;
+    spy_reset_model();
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -1523,6 +2150,10 @@ module tb_evb_csr;
       test_error_queue();
       test_interrupts();
       test_interrupt_meets_clear();
+    end
+    if (test == "all" || test == "spy") begin
+      test_spy();
+      test_spy_reset();
     end
     repeat (5) @(posedge clk);
 

@@ -4,7 +4,7 @@ module tb_evb_regs_header;
   import evb_pkg::*;
 
   import "DPI-C" function int regs_header_entry(
-    input int index,
+    input  int index,
     output int addr,
     output int reset_value,
     output int after_ones
@@ -37,6 +37,9 @@ module tb_evb_regs_header;
   logic drained;
   logic leak_check;
   logic error_queue_full;
+  spy_ctrl_t spy_ctrl;
+  logic spy_req_valid;
+  spy_req_t spy_req;
 
   int errors;
   int checks;
@@ -73,6 +76,7 @@ module tb_evb_regs_header;
       .free_cells_i      (cell_count_t'(NumCells)),
       .cam_used_i        ('0),
       .mon_charged_i     ('0),
+      .spy_charged_i     ('0),
       .busy_i            (1'b0),
       .busy_cause_i      ('0),
       .busy_time_i       ('0),
@@ -85,7 +89,18 @@ module tb_evb_regs_header;
       .mon_stat_i        ('0),
       .err_valid_i       ('0),
       .err_i             ('0),
-      .error_queue_full_o(error_queue_full)
+      .error_queue_full_o(error_queue_full),
+      .spy_ctrl_o        (spy_ctrl),
+      .spy_armed_i       (1'b0),
+      .spy_frozen_i      (1'b0),
+      .spy_freeze_i      (1'b0),
+      .spy_miss_i        (1'b0),
+      .spy_record_i      ('0),
+      .spy_flags_i       ('0),
+      .spy_req_valid_o   (spy_req_valid),
+      .spy_req_o         (spy_req),
+      .spy_rsp_valid_i   (1'b0),
+      .spy_rsp_i         ('0)
   );
 
   initial begin
@@ -99,6 +114,11 @@ module tb_evb_regs_header;
       $display("ERROR: tb_evb_regs_header: %s", what);
     end
   endtask
+
+  // No register of the header is a spy read, so none may ask the spy
+  always @(posedge clk) begin
+    if (rst_n && spy_req_valid) fail($sformatf("spy request at 0x%03h", paddr));
+  end
 
   // One APB transfer without wait states
   task automatic apb(bit write, logic [11:0] addr, logic [31:0] data, output logic [31:0] rdata,
@@ -132,8 +152,8 @@ module tb_evb_regs_header;
     if (error) begin
       fail($sformatf("read of 0x%03h %s returned pslverr", addr, when));
     end else if (data != expected) begin
-      fail($sformatf("read of 0x%03h %s gave 0x%08h, the header gives 0x%08h", addr, when, data,
-                     expected));
+      fail($sformatf(
+           "read of 0x%03h %s gave 0x%08h, the header gives 0x%08h", addr, when, data, expected));
     end
   endtask
 
@@ -169,7 +189,9 @@ module tb_evb_regs_header;
     // Read every register of the header after reset
     $display("tb_evb_regs_header: reading the reset values");
     count = 0;
-    while (regs_header_entry(count, addr, reset_value, after_ones) != 0) begin
+    while (regs_header_entry(
+        count, addr, reset_value, after_ones
+    ) != 0) begin
       read_expect(12'(addr), reset_value, "after reset");
       count++;
     end
@@ -230,13 +252,52 @@ module tb_evb_regs_header;
           int'(RegClassBase + ClassQuantum),
           int'(RegGlobalStatBase + 12'h28),
           int'(RegErrHead),
-          int'(RegBusyTimeBase)
+          int'(RegBusyTimeBase),
+          int'(RegSpyCtrl),
+          int'(RegSpyMatch),
+          int'(RegSpyStatus),
+          int'(RegSpyCharged),
+          int'(RegSpyEventId),
+          int'(RegSpyEventInfo),
+          int'(RegSpyPorts),
+          int'(RegSpySelect),
+          int'(RegSpyFragLen),
+          int'(RegSpyFragInfo),
+          int'(RegSpyWord),
+          int'(RegSpyData),
+          int'(RegSpyCells),
+          SpyCellsReset,
+          int'(RegGlobalStatBase + 12'h2C),
+          SpyWaitLimit,
+          1 << IrqSpyFrozen,
+          (1 << NumIrqCauses) - 1,
+          1 << SpyCtrlArm,
+          1 << SpyCtrlDisarm,
+          1 << SpyCtrlRelease,
+          SpyCtrlModeLow,
+          int'(SpyMatchId),
+          int'(SpyMatchClass),
+          int'(SpyMatchDest),
+          int'(SpyMatchNone),
+          1 << SpyStatusArmed,
+          1 << SpyStatusFrozen,
+          1 << SpyStatusDataError,
+          1 << SpyStatusLinkError,
+          1 << SpyStatusTimeout,
+          (1 << SpySelectW) - 1,
+          (1 << SpyWordW) - 1
       };
       foreach (package_values[i]) begin
         checks++;
         if (regs_header_package_value(i) != package_values[i]) begin
-          fail($sformatf("header value %0d is 0x%0h, the package gives 0x%0h", i,
-                         regs_header_package_value(i), package_values[i]));
+          fail($sformatf(
+               "header value %0d is 0x%0h, the package gives 0x%0h",
+               i,
+               regs_header_package_value(
+                   i
+               ),
+               package_values[i]
+               ));
         end
       end
       checks++;
