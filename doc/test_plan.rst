@@ -749,6 +749,209 @@ follows. Each test fails if the fix is taken out.
        released
      - ``tb/mon_meet_dispatch``, ``tb/mon_reset_walk``
 
+Spy
+---
+
+The spy tests arm the spy, wait for ``FROZEN`` by polling ``SPY_STATUS`` or
+by ``irq_o`` with only ``SPY_FROZEN`` enabled, and then read the frozen event
+whole: its record registers, the descriptor of each of the 16 port
+selections, and every stored payload word of each fragment through
+``SPY_DATA`` with the auto-increment, plus one read past the last stored
+word, which must end with ``pslverr_o`` and leave ``SPY_WORD`` where it was.
+Once the primary has left, the reads are compared with the reference model.
+The model decides whether the event is a legal match of the arming, and
+gives the record, the descriptors and each word with its expected fault. The
+record is also checked against the event header seen at the output, with
+the destination taken from the output the event left on, and ``SPY_CHARGED``
+must equal the class maximum event size while the event is frozen. A word
+read twice must read the same both times. After the release ``FROZEN`` is
+clear, a data read ends with ``pslverr_o``, the record registers keep their
+values, and ``SPY_CHARGED`` must return to zero within 20,000 cycles. At the
+drain ``FREE_CELLS`` reads the whole buffer and ``LEAKED_CELLS``,
+``DOUBLE_FREES`` and ``SPY_CHARGED`` read zero, except where a test places a
+broken link.
+
+The testbench allows wait states only in reads of ``SPY_FRAG_LEN``,
+``SPY_FRAG_INFO`` and ``SPY_DATA``, and an assertion and the register driver
+both fail an access phase longer than 1,024 cycles. A spy read that ends
+with ``pslverr_o`` at the wait limit fails the test. Every test prints the
+longest spy access it saw. Every completed read is handed to the model,
+together with each change of ``FROZEN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Covered by
+     - What is checked
+   * - Match by ID, class and destination under random traffic
+     - ``tb/spy_id``, ``tb/spy_class``, ``tb/spy_dest``
+     - Three rounds of 40 events each on three classes: a lossless class on
+       every port with modulo destinations, an ID-ordered lossless class on
+       a random port subset with the least-loaded policy, and a lossy class
+       on another subset. Each output is ready on a random 50% to 100% of
+       cycles. The spy is armed before each round, for an ID of a lossless
+       event, for a class or for a destination. The words are read in
+       order, with random jumps backward and forward and a check of
+       ``SPY_WORD`` after each run. Ports without a fragment must read zero
+       descriptors and end a data read with ``pslverr_o``. ``ARMED`` must
+       clear with the freeze, and the ``SPY_FROZEN`` cause must be set and
+       clear on a write of 1.
+   * - An event that closed before the arming
+     - ``tb/spy_queued``
+     - Eight events wait ahead of the target at a stalled destination, more
+       than the six an output takes, so the target has closed and is not yet
+       passed to its output when the spy is armed 300 cycles after its last
+       fragment. ``ARMED`` is set and ``FROZEN`` clear until the destination
+       is released, and then the target is frozen and read.
+   * - Reads while every output is busy
+     - ``tb/spy_busy_outputs``
+     - A 16 KiB fragment (256 cells) on port 0 is frozen first. Long events
+       on every port are then stored behind stalled outputs, up to 35% of
+       the buffer, and the outputs are released while the ports go on
+       sending. The spy reads the last word, then the first word of cell
+       251, which lies on chain 3 behind the place of that chain, then the
+       last word again and the first word, and then the whole fragment in
+       order. The longest access must stay within 1,024 cycles. The deep
+       jump, the average access of a read that needs a new cell, the
+       average per word and the share of cycles with all four outputs
+       sending are printed for information, and the test fails if the four
+       outputs never sent together during the jumps.
+   * - Misses for the cap and for the shared pool
+     - ``tb/spy_miss``
+     - Armed by class, with ``SPY_CELLS`` one below the class maximum event
+       size, three events are sent unfrozen and each adds one to
+       ``SPY_MISSES``, while ``ARMED`` stays set and ``SPY_CHARGED`` stays
+       zero. With the class reserving the whole buffer, two more events
+       miss. With the cap equal to the charge and no reservation, the next
+       event freezes. An ``ARM`` written while frozen leaves ``ARMED`` and
+       ``FROZEN`` both set, the next event is neither frozen nor counted as
+       a miss, and after the release the following event freezes.
+   * - A frozen event that is also copied
+     - ``tb/spy_monitor``
+     - Prescale 1 with ``MON_DEST`` 2, the event frozen by ID on another
+       destination. In the first pass its destination is stalled, the copy
+       leaves while the event is frozen, and the spy is released before the
+       primary starts. In the second the release follows the primary. Each
+       copy must match its primary, both are checked by the model, and
+       ``MON_CHARGED`` and ``SPY_CHARGED`` return to zero with every cell
+       free.
+   * - Configuration while frozen
+     - ``tb/spy_cfg_refused``
+     - With every event sent but one frozen, ``STATUS.DRAINED`` is clear,
+       and writes of ``SPY_CELLS`` and ``PORT_ENABLE`` and a
+       ``CTRL.RUN_START`` end with ``pslverr_o``, keep the old values, set
+       ``CFG_REJECT`` and add 3 to ``CFG_REJECTS``. Writes of the spy's own
+       registers are taken. After the release and the drain the same
+       writes are taken, and an event after the run start is frozen.
+   * - Reset while frozen and while armed
+     - ``tb/spy_reset``
+     - Reset is asserted with an event frozen behind a stalled output, and
+       again with the spy armed for an ID not yet sent. A read of
+       ``SPY_STATUS``, and in the second reset of ``SPY_DATA``, is offered
+       in the first cycle after reset together with a fragment on every
+       port and an accept, and all are taken. ``SPY_STATUS`` reads zero and
+       ``SPY_DATA`` ends with ``pslverr_o``. Every spy register reads its
+       reset value, ``FREE_CELLS`` reads the whole buffer, the armed ID sent
+       after the reset is not frozen, and a later arming freezes an event.
+       The test starts from a random two-state value of every register.
+   * - Broken link and data error in a frozen event
+     - ``tb/spy_link_error``
+     - One port and one 16-cell fragment of known words. After the primary
+       has left, two bits of the link from cell 9 to cell 13 and two bits
+       of word 6 of cell 10 are flipped. The words are read in order.
+       ``DATA_ERROR`` is clear before cell 10 and set after it, and the
+       faulty word reads as stored, without ``pslverr_o``. ``LINK_ERROR``
+       is clear until the first word of cell 13, whose read ends with
+       ``pslverr_o`` and leaves ``SPY_WORD``. Cells 14 and 15 read correctly.
+       After the release the drain counts leaked cells and sets ``LEAK``,
+       ``ECC_UNCORRECTABLE`` reads at least 3, and a clean event is then
+       frozen and read.
+   * - Arming, matching and release writes that meet the block's steps
+     - ``tb/spy_meet``
+     - Eight fillers hold the places of a stalled output ahead of the
+       target, and the output is released while the testbench hammers
+       writes from 20 cycles before to 200 after: ``ARM`` and ``DISARM`` in
+       turn, ``SPY_MATCH`` in turn between the target and another ID while
+       armed, or ``RELEASE`` writes and data reads in turn while armed for
+       the target. Any freeze must be of the target, ``ARMED`` must follow
+       the last write (or clear with the freeze), no miss is counted, and
+       in the third kind the record names the target and every data read
+       that succeeded matches the model. Then release writes are steered
+       onto the cycle of the frozen primary's last beat and swept two cycles
+       either side. The meeting cycle and a cycle before and after it must
+       each be hit, a data and a descriptor read right after each release
+       end with ``pslverr_o``, and every cell and charge returns.
+   * - Reads with nothing frozen and register fields
+     - ``tb/spy_not_frozen``
+     - Reset values, reads of ``SPY_FRAG_INFO`` and ``SPY_DATA`` with
+       nothing frozen, read-write fields and their widths, ``MODE`` stored
+       only by a write with ``ARM``, ``DISARM`` winning over ``ARM``, a
+       release with nothing frozen, and writes to read-only spy registers.
+       Mode 3 freezes nothing. A class on a subset of ports, with one empty
+       fragment, is frozen. Ports outside it read zero descriptors, and
+       reads past the stored words end with ``pslverr_o`` and leave
+       ``SPY_WORD``.
+
+At the reduced build the long fragment of ``tb/spy_busy_outputs`` is 4 KiB
+(64 cells) and the deep jump goes to cell 59, because a charge of 256 cells
+cannot fit in its 1,024-cell buffer. The ports cannot keep the four outputs
+busy there for long, so the deep jumps are made right after the outputs are
+released.
+
+The spy cover points are counted as the other cover points are (see `Cover
+points`_). The checker follows the spy from the register port alone: the
+mode of the last write with ``ARM``, ``FROZEN`` from each ``SPY_STATUS``
+read, and the frozen ID from the first ``SPY_EVENT_ID`` read of a freeze.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Cover point
+     - Reached when
+     - Test
+   * - ``spy_freeze_id``, ``spy_freeze_class``, ``spy_freeze_dest``
+     - ``FROZEN`` is read set after being read clear, with the spy last
+       armed in mode 0, 1 or 2.
+     - ``tb/spy_id``, ``tb/spy_class``, ``tb/spy_dest``
+   * - ``spy_miss``
+     - ``SPY_MISSES`` reads non-zero.
+     - ``tb/spy_miss``
+   * - ``spy_release_before_done``
+     - A release is written while the frozen primary has not ended.
+     - ``tb/spy_monitor``, ``tb/spy_meet``
+   * - ``spy_release_after_done``
+     - A release is written after the frozen primary ended.
+     - ``tb/spy_id``, ``tb/spy_monitor``
+   * - ``spy_release_meets_end``
+     - A release write completes in the cycle of the frozen primary's last
+       beat.
+     - ``tb/spy_meet``
+   * - ``spy_frozen_copied``
+     - A copy of the frozen event ends while it is frozen.
+     - ``tb/spy_monitor``
+   * - ``spy_wait_state``
+     - A spy read has ``pready_o`` low in its access phase.
+     - ``tb/spy_busy_outputs``
+   * - ``spy_long_wait``
+     - A spy read ends after 64 or more wait states.
+     - ``tb/spy_busy_outputs``
+   * - ``spy_data_error``, ``spy_link_error``
+     - ``SPY_STATUS`` is read with ``DATA_ERROR``, or ``LINK_ERROR``, set.
+     - ``tb/spy_link_error``
+   * - ``spy_read_refused_frozen``
+     - A spy read ends with ``pslverr_o`` while an event is frozen.
+     - Every test that reads a frozen event
+   * - ``spy_read_refused_idle``
+     - A spy read ends with ``pslverr_o`` with nothing frozen.
+     - ``tb/spy_not_frozen``, ``tb/spy_reset``
+   * - ``spy_reset_frozen``, ``spy_reset_armed``
+     - The testbench has reset the block while an event was frozen, or
+       while the spy was armed.
+     - ``tb/spy_reset``
+
 Registers and BUSY
 ------------------
 

@@ -17,6 +17,9 @@ package evb_tb_pkg;
   localparam int unsigned OutOfWindowRecord = 6;
   localparam logic [31:0] IdWindowLargest = 32'h2000_0000;
 
+  // Spy misses statistic
+  localparam logic [11:0] SpyMissesStatistic = 12'h5AC;
+
   // Seeded generator
   class tb_rng;
     bit [63:0] state;
@@ -260,6 +263,36 @@ package evb_tb_pkg;
     function void abort();
       current = null;
       index   = 0;
+    endfunction
+  endclass
+
+  // Registers and payload words of one frozen event as the spy read them
+  class tb_spy_capture;
+    logic [31:0] status;
+    logic [31:0] event_id;
+    logic [31:0] info;
+    logic [31:0] ports;
+    logic [31:0] charged;
+    logic [31:0] frag_len[16];
+    logic [31:0] frag_info[16];
+    logic [31:0] value[int];
+    bit error[int];
+    int reads;
+
+    function new();
+      reads = 0;
+      foreach (frag_len[p]) begin
+        frag_len[p]  = '0;
+        frag_info[p] = '0;
+      end
+    endfunction
+
+    static function int key(int port, int word);
+      return port * 8192 + word;
+    endfunction
+
+    function bit known(int port, int word);
+      return value.exists(key(port, word));
     endfunction
   endclass
 

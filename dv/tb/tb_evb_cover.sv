@@ -5,28 +5,30 @@
 module tb_evb_cover
   import evb_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input word_t         [NumPorts-1:0]  frag_tdata_i,
-    input port_mask_t                    frag_tvalid_i,
-    input port_mask_t                    frag_tlast_i,
-    input port_mask_t                    frag_tready_i,
-    input logic                          trig_tvalid_i,
-    input logic                          trig_tready_i,
-    input beat_t         [NumDests-1:0]  evt_tdata_i,
-    input logic          [NumDests-1:0]  evt_tlast_i,
-    input logic          [NumDests-1:0]  evt_tvalid_i,
-    input logic          [NumDests-1:0]  evt_tready_i,
-    input busy_mask_t                    busy_cause_i,
-    input logic          [ApbAddrW-1:0]  paddr_i,
-    input logic                          psel_i,
-    input logic                          penable_i,
-    input logic                          pwrite_i,
-    input logic          [ApbDataW-1:0]  pwdata_i,
-    input logic          [ApbDataW-1:0]  prdata_i,
-    input logic                          pready_i,
-    input logic                          pslverr_i,
-    input longint                        timeout_checked_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input word_t      [NumPorts-1:0] frag_tdata_i,
+    input port_mask_t                frag_tvalid_i,
+    input port_mask_t                frag_tlast_i,
+    input port_mask_t                frag_tready_i,
+    input logic                      trig_tvalid_i,
+    input logic                      trig_tready_i,
+    input beat_t      [NumDests-1:0] evt_tdata_i,
+    input logic       [NumDests-1:0] evt_tlast_i,
+    input logic       [NumDests-1:0] evt_tvalid_i,
+    input logic       [NumDests-1:0] evt_tready_i,
+    input busy_mask_t                busy_cause_i,
+    input logic       [ApbAddrW-1:0] paddr_i,
+    input logic                      psel_i,
+    input logic                      penable_i,
+    input logic                      pwrite_i,
+    input logic       [ApbDataW-1:0] pwdata_i,
+    input logic       [ApbDataW-1:0] prdata_i,
+    input logic                      pready_i,
+    input logic                      pslverr_i,
+    input longint                    timeout_checked_i,
+    input longint                    spy_frozen_resets_i,
+    input longint                    spy_armed_resets_i
 );
 
   // A port counts as held once it has offered a word for this many cycles
@@ -130,6 +132,25 @@ module tb_evb_cover
   logic skip_charge_read;
   logic charged_at_cap;
 
+  // Spy, as its registers show it
+  localparam int unsigned LongWaitCycles = 64;
+  localparam int unsigned WaitCountW = $clog2(SpyWaitLimit + 1);
+  logic write_done;
+  logic spy_ctrl_write;
+  logic arm_write;
+  logic release_write;
+  logic status_read;
+  logic spy_wait_address;
+  logic spy_read_refused;
+  logic spy_frozen_q;
+  logic [1:0] arm_mode_q;
+  logic frozen_id_valid_q;
+  event_id_t frozen_id_q;
+  logic frozen_primary_done_q;
+  logic [WaitCountW-1:0] spy_wait_q;
+  logic frozen_primary_end;
+  logic frozen_copy_end;
+
   assign read_done = psel_i && penable_i && pready_i && !pwrite_i;
   assign port_held = frag_tvalid_i & ~frag_tready_i;
   assign all_ports_held = &port_held;
@@ -138,7 +159,7 @@ module tb_evb_cover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_held_cycles_q <= '0;
-      all_held_cycles_q <= '0;
+      all_held_cycles_q  <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (!port_held[p]) port_held_cycles_q[p] <= '0;
@@ -195,12 +216,12 @@ module tb_evb_cover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_event_seen_q <= 1'b0;
-      far_event_seen_q <= 1'b0;
-      first_event_id_q <= '0;
+      far_event_seen_q   <= 1'b0;
+      first_event_id_q   <= '0;
     end else if (|header_beat) begin
       if (!first_event_seen_q) begin
         first_event_seen_q <= 1'b1;
-        first_event_id_q <= header_id;
+        first_event_id_q   <= header_id;
       end else if (header_id - first_event_id_q >= 32'h8000_0000) begin
         far_event_seen_q <= 1'b1;
       end
@@ -225,7 +246,7 @@ module tb_evb_cover
 
   always_comb begin
     orphan_timeout_read = 1'b0;
-    orphan_event_sent = 1'b0;
+    orphan_event_sent   = 1'b0;
     for (int s = 0; s < OrphanSlots; s++) begin
       if (orphan_valid_q[s] && head1_read && prdata_i == orphan_id_q[s] &&
           (head_kind_q == 4'(ErrTimeoutDiscarded) || head_kind_q == 4'(ErrTimeoutForwarded))) begin
@@ -256,7 +277,7 @@ module tb_evb_cover
       if (head0_read) head_kind_q <= prdata_i[3:0];
       if (head1_read && head_kind_q == RecordWindowType) begin
         jump_seen_q <= 1'b1;
-        jump_id_q <= prdata_i;
+        jump_id_q   <= prdata_i;
       end
       if (orphan_record_read) begin
         orphan_valid_q[orphan_slot_q] <= 1'b1;
@@ -265,7 +286,7 @@ module tb_evb_cover
       end
       if (|header_beat && (!sent_seen_q || (header_id - newest_sent_q != '0 &&
                                               header_id - newest_sent_q < 32'h8000_0000))) begin
-        sent_seen_q <= 1'b1;
+        sent_seen_q   <= 1'b1;
         newest_sent_q <= header_id;
       end
     end
@@ -345,10 +366,11 @@ module tb_evb_cover
   // Check the first event that leaves with the held fragment's ID
   always_comb begin
     agreed_event_sent = 1'b0;
-    lone_event_sent = 1'b0;
+    lone_event_sent   = 1'b0;
     for (int d = 0; d < NumDests; d++) begin
-      if (header_beat[d] && agree_valid_q && evt_tdata_i[d][63:32] == agree_id_q &&
-          $countones(evt_tdata_i[d][111:96]) >= 2) begin
+      if (header_beat[d] && agree_valid_q && evt_tdata_i[d][63:32] == agree_id_q && $countones(
+              evt_tdata_i[d][111:96]
+          ) >= 2) begin
         agreed_event_sent = 1'b1;
       end
       if (header_beat[d] && lone_valid_q && evt_tdata_i[d][63:32] == lone_id_q &&
@@ -399,7 +421,7 @@ module tb_evb_cover
       prdata_i[15:0] == mon_cells_q;
 
   always_comb begin
-    skip_queue_read = 1'b0;
+    skip_queue_read  = 1'b0;
     skip_charge_read = 1'b0;
     for (int c = 0; c < NumClasses; c++) begin
       if (read_done && prdata_i != '0) begin
@@ -421,7 +443,7 @@ module tb_evb_cover
     end else begin
       for (int d = 0; d < NumDests; d++) begin
         if (header_beat[d]) begin
-          out_id_q[d] <= evt_tdata_i[d][63:32];
+          out_id_q[d]   <= evt_tdata_i[d][63:32];
           out_copy_q[d] <= evt_tdata_i[d][4];
         end
         if (copy_end[d]) begin
@@ -433,13 +455,59 @@ module tb_evb_cover
     end
   end
 
+  // Follow the arming, the freeze and the frozen event from the register port
+  assign write_done = psel_i && penable_i && pready_i && pwrite_i && !pslverr_i;
+  assign spy_ctrl_write = write_done && paddr_i == RegSpyCtrl;
+  assign arm_write = spy_ctrl_write && pwdata_i[SpyCtrlArm] && !pwdata_i[SpyCtrlDisarm];
+  assign release_write = spy_ctrl_write && pwdata_i[SpyCtrlRelease];
+  assign status_read = read_done && paddr_i == RegSpyStatus && !pslverr_i;
+  assign spy_wait_address = paddr_i == RegSpyFragLen || paddr_i == RegSpyFragInfo ||
+      paddr_i == RegSpyData;
+  assign spy_read_refused = read_done && spy_wait_address && pslverr_i;
+
+  always_comb begin
+    frozen_primary_end = 1'b0;
+    frozen_copy_end = 1'b0;
+    for (int d = 0; d < NumDests; d++) begin
+      if (frozen_id_valid_q && beat_id[d] == frozen_id_q) begin
+        if (primary_end[d]) frozen_primary_end = 1'b1;
+        if (copy_end[d]) frozen_copy_end = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_frozen_q <= 1'b0;
+      arm_mode_q <= '0;
+      frozen_id_valid_q <= 1'b0;
+      frozen_id_q <= '0;
+      frozen_primary_done_q <= 1'b0;
+      spy_wait_q <= '0;
+    end else begin
+      if (arm_write) arm_mode_q <= pwdata_i[SpyCtrlModeLow+:2];
+      if (status_read) spy_frozen_q <= prdata_i[SpyStatusFrozen];
+      if (release_write) begin
+        spy_frozen_q <= 1'b0;
+        frozen_id_valid_q <= 1'b0;
+      end
+      if (read_done && paddr_i == RegSpyEventId && spy_frozen_q && !frozen_id_valid_q) begin
+        frozen_id_valid_q <= 1'b1;
+        frozen_id_q <= prdata_i;
+        frozen_primary_done_q <= 1'b0;
+      end
+      if (frozen_primary_end) frozen_primary_done_q <= 1'b1;
+      if (psel_i && penable_i && !pready_i) spy_wait_q <= spy_wait_q + 1'b1;
+      else spy_wait_q <= '0;
+    end
+  end
+
   // Cover points of the test plan
   `EVB_COVER(table_pressure, busy_cause_i[BusyTablePressure])
   `EVB_COVER(trigger_fifo_full, busy_cause_i[BusyTrigFifoFull])
   `EVB_COVER(handles_low, busy_cause_i[BusyHandlesLow])
   `EVB_COVER(error_records_lost,
-             error_queue_full_seen_q && read_done && paddr_i == RegErrRecordsLost &&
-             prdata_i != '0)
+             error_queue_full_seen_q && read_done && paddr_i == RegErrRecordsLost && prdata_i != '0)
   `EVB_COVER(lossy_refused_class_sent, refused_read_sent)
   `EVB_COVER(every_port_held, all_held_cycles_q == HoldW'(HoldCycles) && all_ports_held)
   `EVB_COVER(buffer_full_outputs_stalled,
@@ -466,30 +534,55 @@ module tb_evb_cover
   `EVB_COVER(mon_charged_at_cap, charged_at_cap)
   `EVB_COVER(mon_copy_data_error, copy_data_error)
   `EVB_COVER(mon_copy_ends_space_busy, |copy_end && busy_cause_i[BusyBufferSpace])
+  `EVB_COVER(
+      spy_freeze_id,
+      status_read && prdata_i[SpyStatusFrozen] && !spy_frozen_q && arm_mode_q == 2'(SpyMatchId))
+  `EVB_COVER(
+      spy_freeze_class,
+      status_read && prdata_i[SpyStatusFrozen] && !spy_frozen_q && arm_mode_q == 2'(SpyMatchClass))
+  `EVB_COVER(
+      spy_freeze_dest,
+      status_read && prdata_i[SpyStatusFrozen] && !spy_frozen_q && arm_mode_q == 2'(SpyMatchDest))
+  `EVB_COVER(spy_miss, read_done && paddr_i == evb_tb_pkg::SpyMissesStatistic && prdata_i != '0)
+  `EVB_COVER(spy_release_before_done, release_write && frozen_id_valid_q && !frozen_primary_done_q)
+  `EVB_COVER(spy_release_after_done, release_write && frozen_id_valid_q && frozen_primary_done_q)
+  `EVB_COVER(spy_release_meets_end, release_write && frozen_primary_end)
+  `EVB_COVER(spy_frozen_copied, frozen_copy_end)
+  `EVB_COVER(spy_wait_state, psel_i && penable_i && !pready_i && spy_wait_address)
+  `EVB_COVER(spy_long_wait,
+             read_done && spy_wait_address && spy_wait_q >= WaitCountW'(LongWaitCycles))
+  `EVB_COVER(spy_data_error, status_read && prdata_i[SpyStatusDataError])
+  `EVB_COVER(spy_link_error, status_read && prdata_i[SpyStatusLinkError])
+  `EVB_COVER(spy_read_refused_frozen, spy_read_refused && spy_frozen_q)
+  `EVB_COVER(spy_read_refused_idle, spy_read_refused && !spy_frozen_q)
+  `EVB_COVER(spy_reset_frozen, spy_frozen_resets_i != $past(spy_frozen_resets_i))
+  `EVB_COVER(spy_reset_armed, spy_armed_resets_i != $past(spy_armed_resets_i))
 
 endmodule
 
 bind tb_evb_top tb_evb_cover u_cover (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .frag_tdata_i     (frag_tdata),
-    .frag_tvalid_i    (frag_tvalid),
-    .frag_tlast_i     (frag_tlast),
-    .frag_tready_i    (frag_tready),
-    .trig_tvalid_i    (trig_tvalid),
-    .trig_tready_i    (trig_tready),
-    .evt_tdata_i      (evt_tdata),
-    .evt_tlast_i      (evt_tlast),
-    .evt_tvalid_i     (evt_tvalid),
-    .evt_tready_i     (evt_tready),
-    .busy_cause_i     (busy_cause),
-    .paddr_i          (paddr),
-    .psel_i           (psel),
-    .penable_i        (penable),
-    .pwrite_i         (pwrite),
-    .pwdata_i         (pwdata),
-    .prdata_i         (prdata),
-    .pready_i         (pready),
-    .pslverr_i        (pslverr),
-    .timeout_checked_i(timeout_checked)
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .frag_tdata_i       (frag_tdata),
+    .frag_tvalid_i      (frag_tvalid),
+    .frag_tlast_i       (frag_tlast),
+    .frag_tready_i      (frag_tready),
+    .trig_tvalid_i      (trig_tvalid),
+    .trig_tready_i      (trig_tready),
+    .evt_tdata_i        (evt_tdata),
+    .evt_tlast_i        (evt_tlast),
+    .evt_tvalid_i       (evt_tvalid),
+    .evt_tready_i       (evt_tready),
+    .busy_cause_i       (busy_cause),
+    .paddr_i            (paddr),
+    .psel_i             (psel),
+    .penable_i          (penable),
+    .pwrite_i           (pwrite),
+    .pwdata_i           (pwdata),
+    .prdata_i           (prdata),
+    .pready_i           (pready),
+    .pslverr_i          (pslverr),
+    .timeout_checked_i  (timeout_checked),
+    .spy_frozen_resets_i(spy_frozen_resets),
+    .spy_armed_resets_i (spy_armed_resets)
 );

@@ -18,6 +18,9 @@ module tb_evb_top;
   localparam int unsigned NumGlobalStats = 10;
   localparam int unsigned HeaderWord2 = 2;
 
+  // Give up on an access a little past the wait limit, so that its length is reported
+  localparam int unsigned ApbGiveUp = SpyWaitLimit + 16;
+
   // DUT ports
   logic clk;
   logic rst_n;
@@ -213,13 +216,25 @@ module tb_evb_top;
   logic [3:0] apb_request_strb;
   longint apb_request_start;
   int apb_phase;
-  int apb_waits;
+  int apb_access_cycles;
   bit apb_done;
   bit apb_aborted;
   bit apb_result_ready;
   bit apb_result_err;
   logic [31:0] apb_result_data;
   longint apb_done_cycle;
+
+  // Access phases of the spy's reads that may wait
+  longint spy_access_longest;
+  logic [ApbAddrW-1:0] spy_access_longest_addr;
+  longint spy_access_count;
+  int apb_wait_count;
+  int apb_last_access_cycles;
+
+  // FROZEN as last reported to the model, and resets the spy tests made
+  bit spy_frozen_seen;
+  longint spy_frozen_resets;
+  longint spy_armed_resets;
 
   // Drained cycles for the configuration load
   longint drained_seen;
@@ -263,6 +278,16 @@ module tb_evb_top;
     finishing = 1'b1;
     suffix = "";
     if (reason != "") suffix = {" (", reason, ")"};
+    if (spy_access_count > 0) begin
+      $display("FIGURE spy_longest_access_cycles %0d target<=%0d %s", spy_access_longest,
+               SpyWaitLimit, spy_access_longest <= SpyWaitLimit ? "PASS" : "FAIL");
+      note($sformatf(
+           "%0d spy reads that may wait, the longest %0d access cycles at 0x%03h",
+           spy_access_count,
+           spy_access_longest,
+           spy_access_longest_addr
+           ));
+    end
     $display(
         "SUMMARY test=%s seed=%0d cycles=%0d fragments=%0d accepts=%0d events=%0d records=%0d errors=%0d%s",
         test_name, seed, cycle, frags_in, accepts_in, events_out, records_seen, errors, suffix);
@@ -453,7 +478,7 @@ module tb_evb_top;
     if (emitted.exists(event_id)) emitted[event_id]++;
     else emitted[event_id] = 1;
     emitted_partial[event_id] = event_words[dest][4][4];
-    emitted_cycle[event_id]   = event_first[dest];
+    emitted_cycle[event_id] = event_first[dest];
     emitted_received[event_id] = event_words[dest][3][15:0];
     emitted_dest[event_id] = dest;
     emitted_serial[event_id] = events_out;
@@ -499,6 +524,43 @@ module tb_evb_top;
         tb_fail($sformatf(
                 "event 0x%08h closed %0d cycles after its deadline %0d", event_id, late, deadline));
       end
+    end
+  endfunction
+
+  function automatic bit spy_wait_address(logic [ApbAddrW-1:0] addr);
+    return addr == RegSpyFragLen || addr == RegSpyFragInfo || addr == RegSpyData;
+  endfunction
+
+  // Length of one access phase against the wait limit
+  function automatic void check_access_length(logic [ApbAddrW-1:0] addr, bit write,
+                                              int access_cycles, logic ready, logic error);
+    if (!ready) begin
+      tb_fail($sformatf(
+              "APB access to 0x%03h has no pready after %0d access cycles", addr, access_cycles));
+      return;
+    end
+    if (access_cycles > int'(SpyWaitLimit)) begin
+      tb_fail($sformatf(
+              "APB access to 0x%03h took %0d access cycles, above the wait limit %0d",
+              addr,
+              access_cycles,
+              SpyWaitLimit
+              ));
+    end
+    if (write || !spy_wait_address(addr)) return;
+    spy_access_count++;
+    if (access_cycles > spy_access_longest) begin
+      spy_access_longest = access_cycles;
+      spy_access_longest_addr = addr;
+    end
+
+    // A working block never reaches the limit
+    if (error && access_cycles >= int'(SpyWaitLimit)) begin
+      tb_fail($sformatf(
+              "spy read of 0x%03h ended with PSLVERR at the wait limit, after %0d cycles",
+              addr,
+              access_cycles
+              ));
     end
   endfunction
 
@@ -553,6 +615,7 @@ module tb_evb_top;
       end
       drained_seen = -1;
       load_due = 1'b0;
+      spy_frozen_seen = 1'b0;
       last_progress = cycle;
       foreach (stall_start[p]) stall_start[p] = -1;
     end else begin
@@ -608,20 +671,33 @@ module tb_evb_top;
         end
         1: begin
           penable <= 1'b1;
-          apb_waits = 0;
+          apb_access_cycles = 0;
           apb_phase = 2;
         end
         default: begin
-          if (pready || apb_waits >= 64) begin
+          apb_access_cycles++;
+          if (pready || apb_access_cycles >= int'(ApbGiveUp)) begin
             apb_result_data = prdata;
             apb_result_err = pslverr;
             apb_result_ready = pready;
             apb_aborted = 1'b0;
             apb_done_cycle = cycle;
+            apb_last_access_cycles = apb_access_cycles;
+            check_access_length(apb_request_addr, apb_request_write, apb_access_cycles, pready,
+                                pslverr);
+
+            // Hand every completed read to the model
+            if (pready && !apb_request_write) begin
+              evb_model_reg_read(int'(apb_request_addr), prdata, int'(pslverr));
+              if (apb_request_addr == RegSpyStatus && !pslverr &&
+                  prdata[SpyStatusFrozen] != spy_frozen_seen) begin
+                spy_frozen_seen = prdata[SpyStatusFrozen];
+                evb_model_spy_frozen(int'(spy_frozen_seen));
+              end
+            end
 
             // Report a write ahead of the transfers of its cycle
-            if (apb_request_write &&
-                evb_model_reg_write(
+            if (apb_request_write && evb_model_reg_write(
                     int'(apb_request_addr),
                     apb_request_data,
                     int'(apb_request_strb),
@@ -643,8 +719,6 @@ module tb_evb_top;
             apb_phase = 0;
             apb_request = 1'b0;
             apb_done = 1'b1;
-          end else begin
-            apb_waits++;
           end
         end
       endcase
@@ -1083,11 +1157,12 @@ module tb_evb_top;
     int bcid;
     longint start;
     longint agreed;
-    lead = -1;
-    bcid = rng.range(0, int'(BcidMaxReset));
+    lead  = -1;
+    bcid  = rng.range(0, int'(BcidMaxReset));
     start = cycle + 10;
-    note($sformatf("run started by event %0d on ports %04h, the first %0d cycles ahead", event_id,
-                   ports, Lag));
+    note($sformatf(
+         "run started by event %0d on ports %04h, the first %0d cycles ahead", event_id, ports, Lag
+         ));
     for (int p = 0; p < NumPorts; p++) begin
       if (!ports[p]) continue;
       frag = plan_fragment(p, event_id, cls, bcid, rng.range(0, 4));
@@ -1160,8 +1235,9 @@ module tb_evb_top;
       addresses.push_back(RegClassStatBase + ApbAddrW'(ClassStatStride * c + 4 * k));
     end
     for (int k = 0; k < int'(stats_out_of_order ? NumGlobalStats : NumGlobalStats - 2); k++)
-    addresses.push_back(RegGlobalStatBase + ApbAddrW'(4 * k));
+      addresses.push_back(RegGlobalStatBase + ApbAddrW'(4 * k));
     addresses.push_back(OutOfWindowStatistic);
+    addresses.push_back(SpyMissesStatistic);
     for (int c = 0; c < NumClasses; c++) begin
       for (int k = 0; k < 3; k++)
       addresses.push_back(RegMonStatBase + ApbAddrW'(MonStatStride * c + 4 * k));
@@ -1211,7 +1287,7 @@ module tb_evb_top;
     ram_hits.delete();
     ram_op = RamOpSearch;
     ram_pattern = pattern;
-    -> ram_request;
+    ->ram_request;
     #1;
   endtask
 
@@ -1221,7 +1297,7 @@ module tb_evb_top;
     ram_target = slot;
     ram_row = row;
     ram_bit = bit_index;
-    -> ram_request;
+    ->ram_request;
     #1;
   endtask
 
@@ -1229,7 +1305,7 @@ module tb_evb_top;
     ram_op = RamOpRead;
     ram_target = slot;
     ram_row = row;
-    -> ram_request;
+    ->ram_request;
     #1;
     value = ram_value;
   endtask
@@ -1282,6 +1358,7 @@ module tb_evb_top;
   `include "tb_evb_wrap_tests.svh"
   `include "tb_evb_window_tests.svh"
   `include "tb_evb_monitor_tests.svh"
+  `include "tb_evb_spy_tests.svh"
 
   // Reset and settings common to every test
   task automatic start_test();
@@ -1351,7 +1428,7 @@ module tb_evb_top;
   // because the Verilator model inlines every task a process calls into that
   // process, and one process that held all the tests became a C++ function
   // too large to compile.
-`define TB_TEST(NAME, CALL) \
+  `define TB_TEST(NAME, CALL) \
   initial begin : run_``NAME \
     if (test_selected(`"NAME`")) begin \
       start_test(); \
@@ -1413,8 +1490,9 @@ module tb_evb_top;
   `TB_TEST(id_wrap_two_classes, test_id_wrap_two_classes())
   `include "tb_evb_window_runs.svh"
   `include "tb_evb_monitor_runs.svh"
+  `include "tb_evb_spy_runs.svh"
 
-`undef TB_TEST
+  `undef TB_TEST
 
   // Fail a test name that no process runs, once every process has looked
   initial begin : unknown_test
@@ -1465,7 +1543,18 @@ module tb_evb_top;
   `EVB_ASSERT(apb_setup_then_access, psel && !penable |=> psel && penable, clk, rst_n)
   `EVB_ASSERT(apb_hold, psel && penable && !pready |=> psel && penable && $stable
                         ({paddr, pwrite, pwdata, pstrb}), clk, rst_n)
-  `EVB_ASSERT(apb_no_wait, psel && penable && edges_since_release > 2 |-> pready, clk, rst_n)
+  `EVB_ASSERT(apb_no_wait,
+              psel && penable && edges_since_release > 2 && (pwrite || !spy_wait_address(paddr
+              )) |-> pready, clk, rst_n)
+  `EVB_ASSERT(apb_wait_limit, psel && penable && !pready |-> apb_wait_count < SpyWaitLimit - 1,
+              clk, rst_n)
+
+  // Access cycles of the current access phase that ended without pready
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) apb_wait_count <= 0;
+    else if (psel && penable && !pready) apb_wait_count <= apb_wait_count + 1;
+    else apb_wait_count <= 0;
+  end
   `EVB_ASSERT(apb_read_known, psel && penable && pready && !pwrite |-> !$isunknown
                               ({prdata, pslverr}), clk, rst_n)
 

@@ -1,0 +1,13 @@
+// Spy test processes
+`TB_TEST(spy_id, test_spy_random(0))
+`TB_TEST(spy_class, test_spy_random(1))
+`TB_TEST(spy_dest, test_spy_random(2))
+`TB_TEST(spy_queued, test_spy_queued())
+`TB_TEST(spy_busy_outputs, test_spy_busy_outputs())
+`TB_TEST(spy_miss, test_spy_miss())
+`TB_TEST(spy_monitor, test_spy_monitor())
+`TB_TEST(spy_cfg_refused, test_spy_cfg_refused())
+`TB_TEST(spy_reset, test_spy_reset())
+`TB_TEST(spy_link_error, test_spy_link_error())
+`TB_TEST(spy_meet, test_spy_meet())
+`TB_TEST(spy_not_frozen, test_spy_not_frozen())
