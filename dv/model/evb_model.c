@@ -1104,6 +1104,8 @@ int evb_model_memory_fault(int kind, int port, int event_id, int position, int m
     int index = model_find_event_id(evb_model.run, (uint32_t)event_id);
     model_event *event;
     model_fragment *fragment = NULL;
+    int copy_pending;
+    int held;
     int k;
 
     if (kind < FAULT_CORRECTED || kind > FAULT_LINK_CORRECTED || port < 0 ||
@@ -1124,11 +1126,21 @@ int evb_model_memory_fault(int kind, int port, int event_id, int position, int m
     }
 
     /* A sent event still holds its cells while its copy or primary may read them */
+    copy_pending = event->sent && event->sends < 2 && evb_model.active.mon_prescale[event->cls] &&
+                   event->dest != (int)evb_model.active.mon_dest;
     if (!fragment && event->contents_fixed && event->members[port] >= 0 &&
         evb_model.fragments[event->members[port]].fault_kind == FAULT_NONE &&
-        (event->sends == 2 || !event->sent ||
-         (evb_model.active.mon_prescale[event->cls] && event->dest != (int)evb_model.active.mon_dest))) {
+        (event->sends == 2 || !event->sent || copy_pending)) {
         fragment = &evb_model.fragments[event->members[port]];
+    }
+
+    /* The frozen event keeps its cells after its send until the release */
+    if (!fragment && event->sent && !copy_pending && evb_model.spy_frozen) {
+        held = model_spy_hold_fault((uint32_t)event_id, port, kind, (uint32_t)position,
+                                    (uint32_t)mask);
+        if (held != 0) {
+            return held < 0;
+        }
     }
     if (!fragment) {
         model_mismatch("memory fault of kind %d for port %d event %u: no stored fragment", kind,

@@ -657,6 +657,26 @@ static void settle_leaks(void)
         leaked.lo += cut;
         leaked.hi += cells - sent;
     }
+
+    /* The freeing after a release stops at a lost link of the frozen event */
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        const held_fault *fault = &evb_model.held_faults[index];
+        long long cut = 0;
+        uint32_t cell;
+
+        if (fault->kind != FAULT_LINK || fault->stat_epoch != evb_model.stat_epoch ||
+            held_cell_cut(fault, fault->position)) {
+            continue;
+        }
+        for (cell = fault->position + FRAGMENT_CHAINS; cell < fault->cells;
+             cell += FRAGMENT_CHAINS) {
+            cut++;
+        }
+        leaked.hi += cut;
+        if (fault->released && !fault->freeing_open) {
+            leaked.lo += cut;
+        }
+    }
     if (leaked.lo > evb_model.leaked.lo) {
         evb_model.irq_memory |= IRQ_LEAK;
     }
@@ -669,6 +689,54 @@ static void settle_leaks(void)
 static int event_kept_for_copy(const model_event *event)
 {
     return event->copy_read > event->primary_read || event->copy_last >= event->sent_first;
+}
+
+/* ECC counts of the faults in a frozen event after its send: the spy's reads
+ * that met them, and the freeing after the release, which reads each link
+ * word once up to a lost link and no data */
+static void settle_held_faults(count_range *corrected, count_range *uncorrectable)
+{
+    int index;
+
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        held_fault *fault = &evb_model.held_faults[index];
+        int is_corrected = fault->kind == FAULT_CORRECTED || fault->kind == FAULT_LINK_CORRECTED;
+        count_range *range = is_corrected ? corrected : uncorrectable;
+        uint32_t cause = is_corrected ? IRQ_ECC_CORRECTED : IRQ_ECC_UNCORRECTABLE;
+        long long freeing_lo = 0;
+        long long hi = fault->reads_hi;
+
+        if (fault->stat_epoch != evb_model.stat_epoch) {
+            continue;
+        }
+        if (FAULT_IN_LINK(fault->kind) && fault->position + FRAGMENT_CHAINS < fault->cells &&
+            !held_cell_cut(fault, fault->position)) {
+            hi++;
+            if (fault->released && !fault->freeing_open) {
+                freeing_lo = 1;
+            }
+        }
+        range->lo += fault->reads_lo + freeing_lo;
+        range->hi += hi;
+
+        /* Raise the cause once, after the release */
+        if (!fault->released) {
+            if (hi) {
+                evb_model.irq_memory_maybe |= cause;
+            }
+            continue;
+        }
+        if (fault->settled) {
+            continue;
+        }
+        if ((fault->reads_lo && !fault->irq_cleared) ||
+            (freeing_lo && !fault->irq_cleared_released)) {
+            evb_model.irq_memory |= cause;
+        } else if (hi) {
+            evb_model.irq_memory_maybe |= cause;
+        }
+        fault->settled = 1;
+    }
 }
 
 /* ECC counts of the reads after the first and of the freeing after a copy */
@@ -713,6 +781,7 @@ static void settle_memory_reads(void)
             range->hi++;
         }
     }
+    settle_held_faults(&corrected, &uncorrectable);
     evb_model.ecc_extra_corrected = corrected;
     evb_model.ecc_extra_uncorrectable = uncorrectable;
 }
@@ -799,6 +868,11 @@ int evb_model_finish(void)
     free_outcomes();
 
     model_settle_out_of_order();
+
+    /* The block drained, so the freeze has ended and its cells were freed */
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        evb_model.held_faults[index].released = 1;
+    }
     settle_leaks();
     settle_memory_reads();
     check_choices();

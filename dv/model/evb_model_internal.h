@@ -159,6 +159,34 @@ enum memory_fault {
 /* Fault kinds that sit in a chain link */
 #define FAULT_IN_LINK(kind) ((kind) == FAULT_LINK || (kind) == FAULT_LINK_CORRECTED)
 
+/* A fault reported after the primary of the frozen event was sent. Only the
+ * spy's reads and the freeing after the release can meet it. */
+typedef struct {
+    int slot;
+    uint32_t id;
+    int port;
+    int fragment;
+    int kind;
+    uint32_t position;
+    uint32_t mask;
+    uint32_t cells;
+    int freeze;
+    int stat_epoch;
+
+    /* No spy data read since the last release when it was reported, so no
+     * cell or chain place of the spy can predate it */
+    int clean;
+    long long reads_lo;
+    long long reads_hi;
+    int released;
+    int freeing_open;
+    int irq_cleared;
+    int irq_cleared_released;
+    int settled;
+} held_fault;
+
+#define HELD_FAULTS 16
+
 /* Interrupt causes of IRQ_STATUS */
 #define IRQ_CFG_REJECT 0x01u
 #define IRQ_ECC_UNCORRECTABLE 0x02u
@@ -464,6 +492,14 @@ typedef struct {
     int spy_event_valid;
     uint32_t spy_event_id;
 
+    /* Faults in the frozen event after its send, the freezes seen, the spy
+     * data reads since the last release, and the freeze whose ID was read */
+    held_fault held_faults[HELD_FAULTS];
+    int held_fault_count;
+    int spy_freezes;
+    long long spy_reads_since_release;
+    int spy_event_freeze;
+
     /* counters known at the call */
     long long accepts_received;
     long long accepts_rejected[NUM_CLASSES];
@@ -531,6 +567,9 @@ void model_config_advance(long long cycle);
 int model_check_identity(int index, int cls, uint32_t bcid, const char *what);
 int model_match_record(int index);
 void model_spy_clear(void);
+int model_spy_hold_fault(uint32_t id, int port, int kind, uint32_t position, uint32_t mask);
+int held_fault_cuts(const held_fault *fault, uint32_t cell);
+int held_cell_cut(const held_fault *fault, uint32_t cell);
 
 /* evb_model_finish.c */
 void model_compute_stats(void);

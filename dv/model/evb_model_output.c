@@ -353,6 +353,39 @@ void model_spy_clear(void)
     spy_ring_next = 0;
     spy_ring_count = 0;
     spy_free(&spy_view);
+    evb_model.held_fault_count = 0;
+}
+
+/* A lost link in cell k cuts off cells k + 4, k + 8 and on */
+static int link_cuts(int kind, uint32_t position, uint32_t cell)
+{
+    return kind == FAULT_LINK && cell > position && (cell - position) % FRAGMENT_CHAINS == 0;
+}
+
+int held_fault_cuts(const held_fault *fault, uint32_t cell)
+{
+    return link_cuts(fault->kind, fault->position, cell);
+}
+
+/* A cell of a held fault's fragment lies behind a lost link, its own or any
+ * other reported for the fragment */
+int held_cell_cut(const held_fault *fault, uint32_t cell)
+{
+    const model_fragment *fragment = &evb_model.fragments[fault->fragment];
+    int index;
+
+    if (link_cuts(fragment->fault_kind, fragment->fault_position, cell)) {
+        return 1;
+    }
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        const held_fault *other = &evb_model.held_faults[index];
+
+        if (other->slot == fault->slot && other->port == fault->port &&
+            other->freeze == fault->freeze && held_fault_cuts(other, cell)) {
+            return 1;
+        }
+    }
+    return 0;
 }
 
 /* Fill the fragments and status of a view from the member of each port. A
@@ -400,7 +433,14 @@ static void spy_fill(spy_event *view, const int *members, int partial, int retai
 static void spy_retain(const model_event *event, int dest)
 {
     spy_event *view = &spy_ring[spy_ring_next];
+    int index;
 
+    /* Drop the faults of the event that leaves the ring */
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        if (evb_model.held_faults[index].slot == spy_ring_next) {
+            evb_model.held_faults[index].slot = -1;
+        }
+    }
     spy_free(view);
     view->id = event->id;
     view->cls = event->cls;
@@ -573,6 +613,7 @@ int evb_model_spy_word(int event_id, int port, int word, int *value, int *fault)
     const model_fragment *fragment;
     uint32_t cell;
     uint32_t fault_cell;
+    int index;
 
     *value = 0;
     *fault = 0;
@@ -584,6 +625,29 @@ int evb_model_spy_word(int event_id, int port, int word, int *value, int *fault)
         return 0;
     }
     *value = (int)part->payload[word];
+    cell = (uint32_t)word / CELL_WORDS;
+
+    /* Faults reported after the send of a frozen event */
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        const held_fault *held = &evb_model.held_faults[index];
+
+        if (held->slot < 0 || view != &spy_ring[held->slot] || held->port != port) {
+            continue;
+        }
+        if (held_fault_cuts(held, cell)) {
+            *fault = 2;
+        } else if (held->kind == FAULT_DATA && cell == held->position / CELL_WORDS) {
+            if (*fault == 0) {
+                *fault = 1;
+            }
+            if ((uint32_t)word == held->position) {
+                *value ^= (int)held->mask;
+            }
+        }
+    }
+    if (*fault == 2) {
+        *value = 0;
+    }
 
     /* Faults reported at any time are met by the spy's reads */
     fragment = &evb_model.fragments[part->fragment];
@@ -592,12 +656,11 @@ int evb_model_spy_word(int event_id, int port, int word, int *value, int *fault)
     }
     evb_model.spy_ecc_open = 1;
     evb_model.stats_dirty = 1;
-    cell = (uint32_t)word / CELL_WORDS;
     fault_cell = fragment->fault_position / CELL_WORDS;
-    if (fragment->fault_kind == FAULT_DATA && cell == fault_cell) {
+    if (fragment->fault_kind == FAULT_DATA && cell == fault_cell && *fault == 0) {
         *fault = 1;
         if ((uint32_t)word == fragment->fault_position) {
-            *value = (int)(part->payload[word] ^ fragment->fault_mask);
+            *value ^= (int)fragment->fault_mask;
         }
     }
 
@@ -632,6 +695,80 @@ int evb_model_spy_match(int mode, int match, int event_id)
     default:
         return 0;
     }
+}
+
+/* Take a fault in the frozen event after its primary was sent. Its cells stay
+ * allocated until the release, so the spy's reads and the freeing meet it. */
+int model_spy_hold_fault(uint32_t id, int port, int kind, uint32_t position, uint32_t mask)
+{
+    const spy_fragment *part = NULL;
+    held_fault *fault;
+    uint32_t cells;
+    int slot = -1;
+    int age;
+    int index;
+
+    /* Find the newest sent primary of the ID */
+    for (age = 1; age <= spy_ring_count && slot < 0; age++) {
+        int candidate = (spy_ring_next - age + SPY_RETAINED) % SPY_RETAINED;
+
+        if (spy_ring[candidate].id == id) {
+            slot = candidate;
+        }
+    }
+    if (slot < 0 || !spy_ring[slot].fragments[port].present) {
+        return 0;
+    }
+    part = &spy_ring[slot].fragments[port];
+    cells = (part->stored + CELL_WORDS - 1) / CELL_WORDS;
+    if (FAULT_IN_LINK(kind) ? position >= cells : position >= part->stored) {
+        model_mismatch("memory fault of kind %d at %u of port %d event %u lies outside its %u "
+                       "stored words",
+                       kind, position, port, id, part->stored);
+        return -1;
+    }
+
+    /* One lost link per fragment */
+    if (kind == FAULT_LINK) {
+        if (evb_model.fragments[part->fragment].fault_kind == FAULT_LINK) {
+            model_mismatch("second lost link in port %d event %u", port, id);
+            return -1;
+        }
+        for (index = 0; index < evb_model.held_fault_count; index++) {
+            fault = &evb_model.held_faults[index];
+            if (fault->slot == slot && fault->port == port && fault->kind == FAULT_LINK &&
+                fault->freeze == evb_model.spy_freezes) {
+                model_mismatch("second lost link in port %d event %u", port, id);
+                return -1;
+            }
+        }
+    }
+    if (evb_model.held_fault_count == HELD_FAULTS) {
+        model_mismatch("more than %d memory faults in frozen events", HELD_FAULTS);
+        return -1;
+    }
+    if (evb_model.spy_event_freeze == evb_model.spy_freezes && evb_model.spy_event_id != id) {
+        model_mismatch("memory fault in sent event %u, but event %u is frozen", id,
+                       evb_model.spy_event_id);
+        return -1;
+    }
+
+    fault = &evb_model.held_faults[evb_model.held_fault_count++];
+    memset(fault, 0, sizeof *fault);
+    fault->slot = slot;
+    fault->id = id;
+    fault->port = port;
+    fault->fragment = part->fragment;
+    fault->kind = kind;
+    fault->position = position;
+    fault->mask = mask;
+    fault->cells = cells;
+    fault->freeze = evb_model.spy_freezes;
+    fault->stat_epoch = evb_model.stat_epoch;
+    fault->clean = evb_model.spy_reads_since_release == 0;
+    evb_model.settled = 0;
+    evb_model.stats_dirty = 1;
+    return 1;
 }
 
 /* Header bits of a monitoring copy and of a chosen event */

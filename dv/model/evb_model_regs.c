@@ -304,10 +304,14 @@ void model_registers_reset(void)
     evb_model.spy_misses_possible = 0;
     evb_model.spy_ecc_open = 0;
     evb_model.spy_event_valid = 0;
+    evb_model.spy_event_freeze = -1;
+    evb_model.spy_reads_since_release = 0;
 }
 
 void model_stats_clear(void)
 {
+    int index;
+
     evb_model.stat_epoch++;
     evb_model.accepts_received = 0;
     memset(evb_model.accepts_rejected, 0, sizeof evb_model.accepts_rejected);
@@ -329,6 +333,20 @@ void model_stats_clear(void)
     evb_model.spy_misses_possible = evb_model.spy_armed && evb_model.spy_mode != SPY_MODE_NONE;
     evb_model.spy_ecc_open = evb_model.spy_held && evb_model.spy_ecc_open;
     evb_model.stats_dirty = 1;
+
+    /* Move faults still unsettled to the new epoch, where the reads before
+     * the clear no longer count and the freeing may have come before it */
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        held_fault *fault = &evb_model.held_faults[index];
+
+        if (!fault->settled) {
+            fault->stat_epoch = evb_model.stat_epoch;
+            fault->clean = 0;
+            fault->reads_lo = 0;
+            fault->reads_hi = 0;
+            fault->freeing_open = fault->released;
+        }
+    }
 }
 
 /* Writes */
@@ -354,6 +372,57 @@ static void refuse_while_frozen(uint32_t addr)
     evb_model.spy_held = evb_model.spy_frozen;
 }
 
+/* End the freeze of the faults held in the frozen event */
+static void held_release(void)
+{
+    int index;
+
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        held_fault *fault = &evb_model.held_faults[index];
+
+        if (fault->freeze == evb_model.spy_freezes) {
+            fault->released = 1;
+        }
+    }
+}
+
+/* Count the held faults that a spy data read can meet. A read walks one chain
+ * of the selected fragment up to the cell of its word, and meets each cell
+ * and link word at most once. */
+static void held_data_read(void)
+{
+    uint32_t cell = evb_model.spy_word / CELL_WORDS;
+    int index;
+
+    evb_model.spy_reads_since_release++;
+    if (!evb_model.spy_frozen) {
+        return;
+    }
+    for (index = 0; index < evb_model.held_fault_count; index++) {
+        held_fault *fault = &evb_model.held_faults[index];
+        int link = FAULT_IN_LINK(fault->kind);
+        uint32_t base = link ? fault->position : fault->position / CELL_WORDS;
+
+        if (fault->freeze != evb_model.spy_freezes || fault->released ||
+            fault->port != (int)evb_model.spy_select || cell >= fault->cells || cell < base ||
+            (cell - base) % FRAGMENT_CHAINS != 0) {
+            continue;
+        }
+
+        /* The link word of the last cell of a chain is never checked */
+        if (link && base + FRAGMENT_CHAINS >= fault->cells) {
+            continue;
+        }
+        fault->reads_hi++;
+        evb_model.stats_dirty = 1;
+
+        /* The first read that needs the faulted cell, or the link behind it, meets it */
+        if (fault->clean && !held_cell_cut(fault, base) && (link ? cell > base : cell == base)) {
+            fault->reads_lo = 1;
+        }
+    }
+}
+
 /* Spy control write */
 static void spy_control(uint32_t value, uint32_t bytes)
 {
@@ -376,13 +445,20 @@ static void spy_control(uint32_t value, uint32_t bytes)
 
     /* FROZEN clears in the next cycle, and the cells are freed later */
     if (value & SPY_RELEASE) {
+        if (evb_model.spy_frozen) {
+            held_release();
+        }
         evb_model.spy_frozen = 0;
+        evb_model.spy_reads_since_release = 0;
     }
 }
 
 void evb_model_spy_frozen(int frozen)
 {
     if (frozen) {
+        if (!evb_model.spy_frozen) {
+            evb_model.spy_freezes++;
+        }
         evb_model.spy_frozen = 1;
         evb_model.spy_held = 1;
         evb_model.spy_used = 1;
@@ -395,6 +471,9 @@ void evb_model_spy_frozen(int frozen)
             evb_model.spy_ecc_open = 1;
         }
     } else {
+        if (evb_model.spy_frozen) {
+            held_release();
+        }
         evb_model.spy_frozen = 0;
     }
 }
@@ -406,11 +485,29 @@ void evb_model_reg_read(int addr, int value, int error)
     if (address == REG_SPY_EVENT_ID && !error) {
         evb_model.spy_event_valid = 1;
         evb_model.spy_event_id = (uint32_t)value;
+
+        /* Faults reported after the send must lie in the frozen event */
+        if (evb_model.spy_frozen) {
+            int index;
+
+            evb_model.spy_event_freeze = evb_model.spy_freezes;
+            for (index = 0; index < evb_model.held_fault_count; index++) {
+                const held_fault *fault = &evb_model.held_faults[index];
+
+                if (fault->freeze == evb_model.spy_freezes && fault->id != (uint32_t)value) {
+                    model_mismatch("memory fault reported in sent event %u, but event %u is frozen",
+                                   fault->id, (uint32_t)value);
+                }
+            }
+        }
     }
     if (address >= REG_SPY_FRAG_LEN && address <= REG_SPY_DATA && address != REG_SPY_WORD &&
         model_any_fault()) {
         evb_model.spy_ecc_open = 1;
         evb_model.stats_dirty = 1;
+    }
+    if (address == REG_SPY_DATA) {
+        held_data_read();
     }
     if (address == REG_SPY_DATA && !error) {
         evb_model.spy_word = (evb_model.spy_word + 1) & SPY_WORD_BITS;
@@ -456,6 +553,7 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
     uint32_t bytes = strobe_mask(strobe);
     uint32_t value = (uint32_t)data;
     int kind = register_kind(address);
+    int index;
 
     if (kind == REGISTER_NONE) {
         if (accepted) {
@@ -513,6 +611,17 @@ int evb_model_reg_write(int addr, int data, int strobe, int accepted, long long 
         }
         evb_model.irq_memory &= ~(value & bytes);
         evb_model.irq_memory_maybe &= ~(value & bytes);
+        for (index = 0; index < evb_model.held_fault_count; index++) {
+            held_fault *fault = &evb_model.held_faults[index];
+            uint32_t cause = fault->kind == FAULT_CORRECTED || fault->kind == FAULT_LINK_CORRECTED
+                                 ? IRQ_ECC_CORRECTED
+                                 : IRQ_ECC_UNCORRECTABLE;
+
+            if (!fault->settled && (value & bytes & cause)) {
+                fault->irq_cleared = 1;
+                fault->irq_cleared_released |= fault->released;
+            }
+        }
         break;
     case REG_IRQ_ENABLE:
         evb_model.irq_enable = ((evb_model.irq_enable & ~bytes) | (value & bytes)) & IRQ_CAUSES_MASK;

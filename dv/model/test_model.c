@@ -2711,6 +2711,138 @@ static void test_spy_faults(void)
     expect("a corrected word is exact", ok);
 }
 
+/* Freeze one event of port 0 and send its primary */
+static void held_setup(uint32_t id, uint32_t length)
+{
+    const fragment *list[NUM_PORTS] = {&parts[0], NULL, NULL, NULL};
+
+    fault_setup(id, length);
+    write_reg(REG_SPY_MATCH, (int)id);
+    write_reg(REG_SPY_CTRL, 0x1);
+    evb_model_spy_frozen(1);
+    encode_event(&out, (int)(id % 4), 0, id, 7, list, 0x1, 0, 32);
+    emit((int)(id % 4), &out);
+}
+
+/* Read words of port 0 through SPY_DATA, each with the outcome the model gives */
+static void held_read(uint32_t id, uint32_t first, uint32_t count)
+{
+    uint32_t word;
+
+    write_reg(REG_SPY_WORD, (int)first);
+    for (word = first; word < first + count; word++) {
+        int value;
+        int fault;
+        int known = evb_model_spy_word((int)id, 0, (int)word, &value, &fault);
+
+        if (!known || fault == 2) {
+            evb_model_reg_read(REG_SPY_DATA, 0, 1);
+            write_reg(REG_SPY_WORD, (int)word + 1);
+        } else {
+            evb_model_reg_read(REG_SPY_DATA, value, 0);
+        }
+    }
+}
+
+/* Release the freeze and drain */
+static int held_release(void)
+{
+    write_reg(REG_SPY_CTRL, 0x4);
+    evb_model_spy_frozen(0);
+    return evb_model_finish();
+}
+
+/* A counter allows exactly lo to hi */
+static int range_is(int addr, int lo, int hi)
+{
+    return read_allowed(addr, lo) && read_allowed(addr, hi) && read_reported(addr, hi + 1) &&
+           (lo == 0 || read_reported(addr, lo - 1));
+}
+
+static void test_spy_held_faults(void)
+{
+    int value;
+    int fault;
+    int ok;
+
+    /* A lost link and a data word of the frozen event after its send */
+    held_setup(812, 256);
+    printf("test_model: spy faults after the send\n");
+    expect("a link fault after the send is taken while frozen",
+           evb_model_memory_fault(3, 0, 812, 9, 0x3) == 0);
+    expect("a data fault in the same fragment is taken",
+           evb_model_memory_fault(2, 0, 812, 166, 0x10001) == 0);
+    ok = evb_model_spy_word(812, 0, 166, &value, &fault) && fault == 1 &&
+         (uint32_t)value == (parts[0].words[3 + 166] ^ 0x10001) &&
+         evb_model_spy_word(812, 0, 160, &value, &fault) && fault == 1 &&
+         (uint32_t)value == parts[0].words[3 + 160];
+    expect("the data fault marks its cell", ok);
+    ok = evb_model_spy_word(812, 0, 208, &value, &fault) && fault == 2 && value == 0 &&
+         evb_model_spy_word(812, 0, 223, &value, &fault) && fault == 2;
+    expect("cell 13 behind the link has fault 2", ok);
+    ok = evb_model_spy_word(812, 0, 159, &value, &fault) && fault == 0 &&
+         evb_model_spy_word(812, 0, 224, &value, &fault) && fault == 0 &&
+         (uint32_t)value == parts[0].words[3 + 224];
+    expect("the linked cell and the cells after it are exact", ok);
+    evb_model_reg_read(REG_SPY_EVENT_ID, 812, 0);
+    held_read(812, 0, 256);
+    expect("finish after the release", held_release() == 0);
+    expect("the ECC and leak causes are set", evb_model_check_read(0x00C, 0x0A) == 0);
+    write_reg(REG_IRQ_STATUS, 0x02);
+    expect("a later finish raises no cause again", evb_model_finish() == 0 && irq_is(0x08));
+    expect("ECC_UNCORRECTABLE is 3 to 65, one for each access of the chain, and the freeing",
+           range_is(0x584, 3, 65));
+    expect("LEAKED_CELLS counts cell 13", read_ok(0x58C, 1));
+
+    /* Without reads the link counts once, in the freeing */
+    held_setup(816, 256);
+    evb_model_memory_fault(3, 0, 816, 9, 0x3);
+    evb_model_memory_fault(2, 0, 816, 166, 0x3);
+    expect("finish without spy reads", held_release() == 0);
+    expect("ECC_UNCORRECTABLE counts the freeing of the link", read_ok(0x584, 1));
+    expect("LEAKED_CELLS counts cell 13 without reads", read_ok(0x58C, 1));
+    expect("LEAKED_CELLS of 0 is reported", read_reported(0x58C, 0));
+    expect("exactly the ECC and leak causes are set", irq_is(0x0A));
+
+    /* A corrected link, and a lost link that is never used */
+    held_setup(820, 128);
+    evb_model_memory_fault(4, 0, 820, 1, 0x1);
+    evb_model_memory_fault(3, 0, 820, 6, 0x3);
+    held_read(820, 0, 128);
+    expect("finish with links of no effect", held_release() == 0);
+    expect("ECC_CORRECTED is 2 to 33, the spy and the freeing", range_is(0x580, 2, 33));
+    expect("the link of the last cell of its chain counts nothing", read_ok(0x584, 0));
+    expect("nothing leaks", read_ok(0x58C, 0));
+
+    /* A fault reported after the spy began reading may meet a cell it holds */
+    held_setup(824, 64);
+    held_read(824, 0, 1);
+    evb_model_memory_fault(2, 0, 824, 20, 0x5);
+    held_read(824, 16, 16);
+    expect("finish after a late data fault", held_release() == 0);
+    expect("ECC_UNCORRECTABLE is 0 to 16", range_is(0x584, 0, 16));
+    expect("its cause is not exact",
+           evb_model_check_read(0x00C, 0x02) == 0 && evb_model_check_read(0x00C, 0) == 0 &&
+               evb_model_check_read(0x00C, 0x08) != 0);
+
+    /* Faults that no read can meet */
+    held_setup(828, 64);
+    expect("a fault past the stored words is reported",
+           evb_model_memory_fault(2, 0, 828, 64, 0x5) != 0);
+    held_setup(832, 64);
+    evb_model_memory_fault(3, 0, 832, 0, 0x3);
+    expect("a second lost link in one fragment is reported",
+           evb_model_memory_fault(3, 0, 832, 1, 0x3) != 0);
+    held_setup(836, 64);
+    evb_model_memory_fault(2, 0, 836, 5, 0x5);
+    evb_model_reg_read(REG_SPY_EVENT_ID, 837, 0);
+    expect("a fault in an event other than the frozen one is reported", evb_model_finish() != 0);
+    held_setup(840, 64);
+    write_reg(REG_SPY_CTRL, 0x4);
+    evb_model_spy_frozen(0);
+    expect("a fault after the release is reported", evb_model_memory_fault(2, 0, 840, 5, 0x5) != 0);
+}
+
 int main(void)
 {
     printf("test_model: start\n");
@@ -2744,6 +2876,7 @@ int main(void)
     test_spy_registers();
     test_spy_events();
     test_spy_faults();
+    test_spy_held_faults();
     printf("test_model: %s, %d failures\n", failures ? "FAILED" : "passed", failures);
     return failures ? 1 : 0;
 }
