@@ -1681,8 +1681,10 @@ Requests that meet
    * - Spy data read after a release write, while the cells are freed
      - No event is frozen, so the read ends with ``pslverr_o``.
    * - Release write or spy read that meets a freeze
-     - Judged on the state before the freeze: the release is ignored and the
-       new event stays frozen, and the read ends with ``pslverr_o``.
+     - Judged on ``FROZEN`` as a read of ``SPY_STATUS`` in its place would
+       return it, which is the state before the freeze until ``FROZEN``
+       reads set: the release is ignored and the new event stays frozen, and
+       the read ends with ``pslverr_o``.
    * - A match and copies chosen in the same cycle
      - Each charge is judged as described in `Spy charge`_, and all of them
        fit together.

@@ -153,6 +153,7 @@ module evb_csr
   logic spy_arm_q;
   logic spy_disarm_q;
   logic spy_unfreeze_q;
+  logic spy_frozen_setup_q;
   spy_mode_e spy_mode_q;
   event_id_t spy_match_q;
   logic [SpySelectW-1:0] spy_select_q;
@@ -450,6 +451,17 @@ module evb_csr
     end
   end
 
+  // Judge a release on FROZEN as a read in its place would show it, from the
+  // setup phase. A release written just before the freeze shows up would
+  // otherwise end a freeze that software has not seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_frozen_setup_q <= 1'b0;
+    end else if (setup) begin
+      spy_frozen_setup_q <= spy_frozen_i;
+    end
+  end
+
   // Take the spy writes. The commands pulse in the cycle after the access,
   // and DISARM wins over ARM in one write.
   assign spy_word_step = spy_answer && !spy_rsp_i.error && spy_data_q;
@@ -470,7 +482,7 @@ module evb_csr
       if (write_commit && (addr_q == RegSpyCtrl) && pstrb_i[0]) begin
         spy_arm_q      <= pwdata_i[SpyCtrlArm] && !pwdata_i[SpyCtrlDisarm];
         spy_disarm_q   <= pwdata_i[SpyCtrlDisarm];
-        spy_unfreeze_q <= pwdata_i[SpyCtrlRelease];
+        spy_unfreeze_q <= pwdata_i[SpyCtrlRelease] && spy_frozen_setup_q;
         if (pwdata_i[SpyCtrlArm]) begin
           spy_mode_q <= spy_mode_e'(pwdata_i[SpyCtrlModeLow+:2]);
         end

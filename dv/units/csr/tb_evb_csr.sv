@@ -1687,7 +1687,8 @@ module tb_evb_csr;
   endfunction
 
   // Write a spy register, update the model, and check the commands and the
-  // arming values in the cycle after the access phase
+  // arming values in the cycle after the access phase. A release pulses only
+  // when FROZEN, held steady here, was set at the write's setup phase.
   task automatic spy_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
     bit arm;
     bit disarm;
@@ -1701,7 +1702,7 @@ module tb_evb_csr;
         if (strobe[0]) begin
           arm = data[0] && !data[1];
           disarm = data[1];
-          unfreeze = data[2];
+          unfreeze = data[2] && spy_frozen;
           if (data[0]) spy_mode_model = data[5:4];
         end
       end
@@ -1774,7 +1775,7 @@ module tb_evb_csr;
       if (addr == 12'h080 && strobe[0]) begin
         arms += data[0] && !data[1];
         disarms += data[1];
-        unfreezes += data[2];
+        unfreezes += data[2] && spy_frozen;
       end
       if (is_spy_read(1'b0, addr)) begin
         spy_read_expect(writable[$urandom_range(3)], "spy register after a write");
