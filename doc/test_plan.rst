@@ -893,6 +893,55 @@ together with each change of ``FROZEN``.
        fragment, is frozen. Ports outside it read zero descriptors, and
        reads past the stored words end with ``pslverr_o`` and leave
        ``SPY_WORD``.
+   * - A second freeze while the first released event still waits
+     - ``tb/spy_refreeze``
+     - Armed in mode 2 for a stalled destination, event A is frozen, read
+       and released while its primary waits, and the spy is armed again so
+       that event B of the same destination freezes. ``SPY_CHARGED`` must
+       then read two class maximum event sizes. In the first pass the
+       output is released with B frozen. ``SPY_CHARGED`` must fall to one
+       charge once A is sent, stay there for 200 cycles, and B must be read
+       whole again against the model before its own release. In the second
+       pass B is released before the output, and ``SPY_CHARGED`` must still
+       read both charges until the output is released.
+   * - The dispatch of a copied primary around the end of its copy
+     - ``tb/spy_copy_meet``
+     - Prescale 1 with ``MON_DEST`` 3 always ready, and six empty fillers
+       holding the places of the stalled primary output, so that the target
+       is taken when the first filler ends. The output is released from the
+       first beat of the copy so that the first filler ends from 6 cycles
+       before to 9 cycles after the copy's last beat, every cycle reached,
+       first with the spy armed in mode 3 and then armed in mode 0 for the
+       target. ``MON_CHARGED`` is read throughout and must read zero or one
+       charge, hold the charge until the copy's last beat (and until the
+       primary's end and the release when the copy ends after the primary's
+       first beat), and fall once. The frozen target is read against the
+       model before its release. After each trial ``FREE_CELLS`` reads the
+       whole buffer and both charges, ``DOUBLE_FREES`` and ``LEAKED_CELLS``
+       read zero.
+   * - Release written around the ends of a frozen, copied event
+     - ``tb/spy_release_both``
+     - Prescale 1 with ``MON_DEST`` 3. The target is frozen by ID with its
+       output and ``MON_DEST`` stalled and read whole. The two outputs are
+       then released so that the primary and the copy end 50 cycles apart,
+       and the ``RELEASE`` write is steered onto the last beat of the
+       primary, then of the copy, and swept two cycles either side, with
+       the other end before and after. ``SPY_CHARGED`` and ``MON_CHARGED``
+       read between the first two of the three steps and the last must each
+       hold one charge. Both must return to zero, and each trial ends
+       drained with every cell free.
+   * - A release write that meets a freeze
+     - ``tb/spy_release_freeze``
+     - With only ``SPY_FROZEN`` enabled, the spy is armed for a target held
+       behind eight empty fillers at a stalled output, and the output is
+       released. One read of ``SPY_STATUS`` and then one ``RELEASE`` write
+       are placed so that the write falls on each cycle from 5 before to 5
+       after the rise of ``irq_o``. The reads locate the first cycle in
+       which ``FROZEN`` reads set. A release written before that cycle must
+       leave the target frozen, readable against the model and freed by a
+       further ``RELEASE``, and a release written in or after it must end
+       the freeze. At least one write must fall in the cycle just before
+       ``FROZEN`` reads set.
 
 At the reduced build the long fragment of ``tb/spy_busy_outputs`` is 4 KiB
 (64 cells) and the deep jump goes to cell 59, because a charge of 256 cells

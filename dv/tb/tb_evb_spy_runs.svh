@@ -11,3 +11,7 @@
 `TB_TEST(spy_link_error, test_spy_link_error())
 `TB_TEST(spy_meet, test_spy_meet())
 `TB_TEST(spy_not_frozen, test_spy_not_frozen())
+`TB_TEST(spy_refreeze, test_spy_refreeze())
+`TB_TEST(spy_copy_meet, test_spy_copy_meet())
+`TB_TEST(spy_release_both, test_spy_release_both())
+`TB_TEST(spy_release_freeze, test_spy_release_freeze())

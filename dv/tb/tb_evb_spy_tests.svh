@@ -1665,3 +1665,680 @@ task automatic test_spy_not_frozen();
   spy_wait_uncharged();
   spy_finish();
 endtask
+
+// First beat of each copy, and the last rise of irq_o
+longint spy_copy_first[bit [31:0]];
+bit spy_edge_open[NumDests];
+longint spy_irq_rise = -1;
+bit spy_irq_last = 1'b0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (spy_edge_open[d]) spy_edge_open[d] = 1'b0;
+    spy_irq_last = 1'b0;
+  end else begin
+    if (irq && !spy_irq_last) spy_irq_rise = cycle;
+    spy_irq_last = irq;
+    for (int d = 0; d < NumDests; d++) begin
+      if (evt_tvalid[d] && evt_tready[d]) begin
+        if (!spy_edge_open[d] && evt_tdata[d][4]) spy_copy_first[evt_tdata[d][63:32]] = cycle;
+        spy_edge_open[d] = !evt_tlast[d];
+      end
+    end
+  end
+end
+
+// Issue a read whose access phase ends at a given cycle, if it is still ahead
+task automatic spy_read_at(input logic [ApbAddrW-1:0] addr, input longint done_at,
+                           output logic [31:0] data, output bit err, output longint done_cycle);
+  apb_lock();
+  apb_request_write = 1'b0;
+  apb_request_addr = addr;
+  apb_request_data = '0;
+  apb_request_strb = 4'h0;
+  apb_request_start = done_at - 2;
+  apb_done = 1'b0;
+  apb_request = 1'b1;
+  while (!apb_done) @(posedge clk);
+  data = apb_result_data;
+  err = apb_result_err || apb_aborted;
+  done_cycle = apb_done_cycle;
+  apb_locked = 1'b0;
+endtask
+
+// Poll a charge register until it reads the value expected
+task automatic spy_wait_charge(input logic [ApbAddrW-1:0] addr, input int expected,
+                               input string name);
+  logic [31:0] value;
+  longint start;
+  start = cycle;
+  forever begin
+    reg_read(addr, value);
+    if (int'(value) == expected) break;
+    if (cycle - start > SpyChargeBound) begin
+      tb_fail(
+          $sformatf(
+          "%s still reads %0d after %0d cycles, expected %0d", name, value, SpyChargeBound, expected
+          ));
+      break;
+    end
+    wait_cycles(8);
+  end
+  note($sformatf("%s reads %0d after %0d cycles", name, expected, cycle - start));
+endtask
+
+// Plan events of class 0 for the destinations other than one
+function automatic void spy_plan_others(inout bit [31:0] next_id, input int count, input int dest);
+  for (int e = 0; e < count; e++) begin
+    while (int'(next_id % NumDests) == dest) next_id++;
+    plan_event(next_id, 0, AllPorts, 0, 40, random_bcid());
+    next_id++;
+  end
+endfunction
+
+// Report the spy state once the fragments are in
+task automatic spy_report_armed(string when);
+  logic [31:0] status;
+  logic [31:0] misses;
+  logic [31:0] charged;
+  wait_links_idle();
+  wait_cycles(300);
+  reg_read(RegSpyStatus, status);
+  reg_read(SpyMissesStatistic, misses);
+  reg_read(RegSpyCharged, charged);
+  note($sformatf(
+       "%s: SPY_STATUS 0x%02h, SPY_MISSES %0d, SPY_CHARGED %0d", when, status, misses, charged));
+endtask
+
+// Second freeze while the first released event still waits at its stalled output
+localparam int SpyRefreezeDest = 2;
+
+task automatic spy_refreeze_pass(bit second_released_first, inout bit [31:0] next_id);
+  tb_spy_capture first;
+  tb_spy_capture second;
+  tb_spy_capture again;
+  bit frozen;
+  bit [31:0] first_id;
+  bit [31:0] second_id;
+  int charge;
+  charge = spy_max_event[0];
+  note($sformatf(
+       "dest %0d stalled, A and B frozen there in turn, B released %s the output",
+       SpyRefreezeDest,
+       second_released_first ? "before" : "after"
+       ));
+  stall_from[SpyRefreezeDest]  = cycle;
+  stall_until[SpyRefreezeDest] = MonForever;
+
+  // Freeze A at the stalled output, read it and release it. IDs rise with
+  // each event planned, so that none is late behind the watermark.
+  spy_arm(2, SpyRefreezeDest);
+  spy_plan_others(next_id, 4, SpyRefreezeDest);
+  while (int'(next_id % NumDests) != SpyRefreezeDest) next_id++;
+  first_id = next_id;
+  next_id++;
+  plan_event(first_id, 0, AllPorts, 8, 40, random_bcid());
+  spy_report_armed("A closed");
+  spy_wait_frozen(1'b0, frozen);
+  if (!frozen) return;
+  first = new();
+  spy_capture_event(first, 1'b1);
+  if (first.event_id != first_id)
+    tb_fail($sformatf("froze 0x%08h, expected A 0x%08h", first.event_id, first_id));
+  if (emitted.exists(first_id)) tb_fail("A left its stalled output");
+  spy_release(first);
+  mon_expect(RegSpyCharged, charge, "SPY_CHARGED after the release of A, still waiting");
+
+  // Freeze B while A waits
+  spy_arm(2, SpyRefreezeDest);
+  while (int'(next_id % NumDests) != SpyRefreezeDest) next_id++;
+  second_id = next_id;
+  next_id++;
+  plan_event(second_id, 0, AllPorts, 8, 40, random_bcid());
+  spy_plan_others(next_id, 4, SpyRefreezeDest);
+  spy_report_armed("B closed");
+  spy_wait_frozen(1'b0, frozen);
+  if (!frozen) return;
+  second = new();
+  spy_capture_event(second, 1'b1);
+  if (second.event_id != second_id)
+    tb_fail($sformatf("froze 0x%08h, expected B 0x%08h", second.event_id, second_id));
+  if (int'(second.charged) != 2 * charge)
+    tb_fail($sformatf(
+            "SPY_CHARGED reads %0d with A waiting and B frozen, expected two charges of %0d",
+            second.charged,
+            charge
+            ));
+  if (emitted.exists(first_id) || emitted.exists(second_id))
+    tb_fail("A or B left the stalled output");
+  if (second_released_first) begin
+    spy_release(second);
+    mon_expect(RegSpyCharged, 2 * charge, "SPY_CHARGED with A and B released and waiting");
+  end
+
+  // Unstall, A is freed and B keeps its cells until its own release
+  stall_until[SpyRefreezeDest] = cycle;
+  spy_wait_emitted(first_id);
+  spy_wait_emitted(second_id);
+  spy_compare(first, 2, SpyRefreezeDest, charge);
+  spy_compare(second, 2, SpyRefreezeDest, -1);
+  if (!second_released_first) begin
+    spy_wait_charge(RegSpyCharged, charge, "SPY_CHARGED with B frozen and A sent");
+    wait_cycles(200);
+    mon_expect(RegSpyCharged, charge, "SPY_CHARGED 200 cycles later");
+    spy_expect_status(32'h3, 32'h2, "with B frozen after A is freed");
+    mon_expect(RegSpyEventId, second_id, "SPY_EVENT_ID with B frozen");
+    again = new();
+    spy_capture_event(again, 1'b1);
+    spy_compare(again, 2, SpyRefreezeDest, charge);
+    spy_release(again);
+  end
+  spy_wait_uncharged();
+  wait_drained();
+  mon_expect(RegFreeCells, NumCells, "FREE_CELLS after the pass");
+endtask
+
+task automatic test_spy_refreeze();
+  bit [31:0] next_id;
+  spy_class(0, 1, 0, PolicyModulo, AllPorts, SpySmallShare);
+  spy_idle_classes(1);
+  next_id = 32'd600;
+  spy_refreeze_pass(1'b0, next_id);
+  spy_refreeze_pass(1'b1, next_id);
+  spy_finish();
+endtask
+
+// Copied events at a primary output held by fillers, and an idle MON_DEST
+localparam int SpyCopyMonDest = 3;
+localparam int SpyCopyFirst = -6;
+localparam int SpyCopyLast = 9;
+
+// One trial: the primary output is released so that its first filler ends
+// goal cycles after the last beat of the target's copy, and the target is
+// taken by the output when that filler's place frees
+task automatic spy_copy_trial(int mode, int goal, inout int lead, output int landed);
+  tb_spy_capture cap;
+  tb_frag frag;
+  bit [31:0] fillers[$];
+  bit [31:0] target;
+  int lengths[$];
+  int beats;
+  int charge;
+  int bcid;
+  bit kept;
+  bit fallen;
+  bit frozen;
+  longint release_primary;
+  longint release_write;
+  longint filler_end;
+  longint copy_last;
+  longint sample_cycle[$];
+  int sample_value[$];
+  logic [31:0] value;
+  charge = mon_max_event();
+  stall_from[SpyMeetDest] = cycle;
+  stall_until[SpyMeetDest] = MonForever;
+  for (int f = 0; f < int'(MonTakenAhead); f++) begin
+    fillers.push_back(spy_meet_next());
+    frag = plan_fragment(0, fillers[f], SpyFillerClass, random_bcid(), 0);
+  end
+  wait_links_idle();
+  wait_cycles(100);
+
+  // Target of fixed length, so that its copy takes the same time in every trial
+  target = spy_meet_next();
+  if (mode == 0) spy_arm(0, target);
+  else spy_arm(3, 0);
+  bcid = random_bcid();
+  for (int p = 0; p < int'(NumPorts); p++) begin
+    lengths.push_back(8);
+    frag = plan_fragment(p, target, 0, bcid, 8);
+  end
+  beats = mon_beats(lengths);
+  wait_active = 1'b1;
+  while (!spy_copy_first.exists(target)) @(posedge clk);
+  wait_active = 1'b0;
+
+  // Release the primary output from the copy's first beat
+  release_primary = spy_copy_first[target] + beats - 1 + goal - lead;
+  if (release_primary < cycle + 2) release_primary = cycle + 2;
+  stall_until[SpyMeetDest] = release_primary;
+
+  // Sample MON_CHARGED until both sends are done
+  forever begin
+    reg_read(RegMonCharged, value);
+    sample_cycle.push_back(apb_done_cycle);
+    sample_value.push_back(int'(value));
+    if (spy_copy_last.exists(
+            target
+        ) && spy_primary_last.exists(
+            target
+        ) && (value == 0 || mode == 0))
+      break;
+    if (cycle - release_primary > SpyChargeBound) begin
+      tb_fail($sformatf("MON_CHARGED reads %0d %0d cycles after the release", value, SpyChargeBound
+              ));
+      break;
+    end
+  end
+  copy_last  = spy_copy_last[target];
+  filler_end = MonForever;
+  foreach (fillers[f]) begin
+    if (spy_primary_last.exists(fillers[f]) && spy_primary_last[fillers[f]] < filler_end)
+      filler_end = spy_primary_last[fillers[f]];
+  end
+  landed = int'(filler_end - copy_last);
+  lead += landed - goal;
+  kept = copy_last >= spy_primary_first[target];
+  release_write = -1;
+
+  // Read and release the frozen target
+  if (mode == 0) begin
+    spy_expect_status(32'h3, 32'h2, "with the target frozen after both sends");
+    cap = new();
+    spy_capture_event(cap, 1'b0);
+    spy_compare(cap, 0, target, charge);
+    reg_read(RegMonCharged, value);
+    sample_cycle.push_back(apb_done_cycle);
+    sample_value.push_back(int'(value));
+    release_write = cycle;
+    spy_release(cap);
+    spy_wait_uncharged();
+    do begin
+      reg_read(RegMonCharged, value);
+      sample_cycle.push_back(apb_done_cycle);
+      sample_value.push_back(int'(value));
+    end while (value != 0 && cycle - release_write < SpyChargeBound);
+  end
+  note($sformatf(
+       "mode %0d, goal %0d: copy of 0x%08h %0d to %0d, primary %0d to %0d, first filler end %0d, %0d from the copy's end%s",
+       mode,
+       goal,
+       target,
+       spy_copy_first[target],
+       copy_last,
+       spy_primary_first[target],
+       spy_primary_last[target],
+       filler_end,
+       landed,
+       kept ? ", kept" : ""
+       ));
+
+  // One return of the charge, held while the copy or a kept primary can still read
+  fallen = 1'b0;
+  foreach (sample_value[i]) begin
+    if (sample_value[i] != 0 && sample_value[i] != charge)
+      tb_fail($sformatf(
+              "MON_CHARGED reads %0d at %0d, one charge is %0d",
+              sample_value[i],
+              sample_cycle[i],
+              charge
+              ));
+    if (sample_value[i] == 0) fallen = 1'b1;
+    else if (fallen)
+      tb_fail($sformatf("MON_CHARGED rose again to %0d at %0d", sample_value[i], sample_cycle[i]));
+    if (sample_value[i] == 0 && sample_cycle[i] <= copy_last)
+      tb_fail($sformatf(
+              "MON_CHARGED reads 0 at %0d, before the copy's last beat at %0d",
+              sample_cycle[i],
+              copy_last
+              ));
+    if (kept && sample_value[i] == 0 &&
+        (sample_cycle[i] <= spy_primary_last[target] || sample_cycle[i] <= release_write))
+      tb_fail($sformatf(
+              "MON_CHARGED reads 0 at %0d with the primary kept, before its end at %0d or the release at %0d",
+              sample_cycle[i],
+              spy_primary_last[target],
+              release_write
+              ));
+  end
+  wait_drained();
+  mon_expect(RegFreeCells, NumCells, "FREE_CELLS after the trial");
+  mon_expect(RegMonCharged, 0, "MON_CHARGED after the trial");
+  mon_expect(RegSpyCharged, 0, "SPY_CHARGED after the trial");
+  mon_expect(MonAddrDoubleFrees, 0, "DOUBLE_FREES", 1'b1);
+  mon_expect(AddrLeakedCells, 0, "LEAKED_CELLS", 1'b1);
+endtask
+
+task automatic test_spy_copy_meet();
+  int mode;
+  int lead;
+  int landed;
+  int reach;
+  int trials;
+  int missing;
+  bit covered [int];
+  spy_meet_id = 32'd800;
+  mon_begin(SpyCopyMonDest, 16 * mon_max_event());
+  mon_class(0, 1, 0, PolicyModulo, AllPorts, 1);
+  mon_idle_classes(1);
+  mon_class(SpyFillerClass, 1, 0, PolicyModulo, 32'h1, 0, 0, 1);
+  spy_class_ports[0] = AllPorts;
+  spy_max_event[0]   = mon_max_event();
+  stop_error_poller();
+  lead = 3;
+  for (int pass = 0; pass < 2; pass++) begin
+    mode = pass == 0 ? 3 : 0;
+    note($sformatf(
+         "spy in mode %0d, the first filler's end swept from %0d to %0d around the copy's last beat",
+         mode,
+         SpyCopyFirst,
+         SpyCopyLast
+         ));
+    covered.delete();
+    reach  = SpyCopyFirst;
+    trials = 0;
+    while (reach <= SpyCopyLast && trials < 2 * (SpyCopyLast - SpyCopyFirst + 1)) begin
+      spy_copy_trial(mode, reach, lead, landed);
+      trials++;
+      covered[landed] = 1'b1;
+      while (reach <= SpyCopyLast && covered.exists(reach)) reach++;
+    end
+    missing = 0;
+    for (int k = SpyCopyFirst; k <= SpyCopyLast; k++) if (!covered.exists(k)) missing++;
+    $display("FIGURE spy_copy_meet_mode%0d_cycles_missed %0d target==0 %s", mode, missing,
+             missing == 0 ? "PASS" : "FAIL");
+    if (missing != 0)
+      tb_fail($sformatf(
+              "%0d cycles of %0d to %0d not reached in %0d trials",
+              missing,
+              SpyCopyFirst,
+              SpyCopyLast,
+              trials
+              ));
+  end
+  mon_finish();
+  mon_check_class(0, mon_primaries_class[0], 0, 0);
+  err_poll_enable = 1'b1;
+  spy_finish();
+endtask
+
+// One trial of a release write timed against the last beat of the frozen
+// event's primary (goal 0) or copy (goal 1), with the other end 50 cycles
+// earlier or later
+task automatic spy_both_trial(int goal, bit later, int offset, inout int estimate[2],
+                              output int miss);
+  tb_spy_capture cap;
+  bit [31:0] target;
+  bit frozen;
+  bit err;
+  int beats;
+  int charge;
+  int other;
+  int dests[2];
+  longint release_dest[2];
+  longint ends[2];
+  longint goal_end;
+  longint other_end;
+  longint done_cycle;
+  longint check_cycle[2];
+  logic [31:0] check_value[2];
+  dests[0] = SpyMeetDest;
+  dests[1] = SpyCopyMonDest;
+  charge = mon_max_event();
+  other = 1 - goal;
+  foreach (dests[k]) begin
+    stall_from[dests[k]]  = cycle;
+    stall_until[dests[k]] = MonForever;
+  end
+  target = spy_meet_next();
+  spy_arm(0, target);
+  plan_event(target, 0, AllPorts, 8, 8, random_bcid());
+  beats = 2 + 2 * int'(NumPorts);
+  spy_wait_frozen(1'b0, frozen);
+  if (!frozen) return;
+  cap = new();
+  spy_capture_event(cap, 1'b0);
+  wait_cycles(20);
+
+  // Release both outputs, and the spy at the planned cycle
+  goal_end = cycle + 120 + beats;
+  other_end = later ? goal_end + 50 : goal_end - 50;
+  release_dest[goal] = goal_end - beats - estimate[goal];
+  release_dest[other] = other_end - beats - estimate[other];
+  stall_until[dests[goal]] = release_dest[goal];
+  stall_until[dests[other]] = release_dest[other];
+  if (!later) begin
+    spy_read_at(RegSpyCharged, other_end + 12, check_value[0], err, check_cycle[0]);
+    spy_read_at(RegMonCharged, other_end + 16, check_value[1], err, check_cycle[1]);
+  end
+  spy_write_at(RegSpyCtrl, 32'h1 << SpyCtrlRelease, goal_end + offset, err, done_cycle);
+  if (err) tb_fail("release write ended with PSLVERR");
+  if (later) begin
+    spy_read_at(RegSpyCharged, goal_end + 12, check_value[0], err, check_cycle[0]);
+    spy_read_at(RegMonCharged, goal_end + 16, check_value[1], err, check_cycle[1]);
+  end
+  spy_expect_status(32'h1 << SpyStatusFrozen, 32'h0, "after the release");
+  spy_wait_emitted(target);
+  wait_active = 1'b1;
+  while (!spy_copy_last.exists(target)) @(posedge clk);
+  wait_active = 1'b0;
+  ends[0] = spy_primary_last[target];
+  ends[1] = spy_copy_last[target];
+  foreach (ends[k]) estimate[k] = int'(ends[k] - release_dest[k]) - beats;
+  miss = int'(done_cycle - ends[goal]);
+  note($sformatf(
+       "release write at %0d, %0d from the %s's last beat, primary ends %0d, copy ends %0d",
+       done_cycle,
+       miss,
+       goal == 0 ? "primary" : "copy",
+       ends[0],
+       ends[1]
+       ));
+
+  // Both charges stay until the last of the three
+  foreach (check_cycle[k]) begin
+    if (check_cycle[k] > ends[0] + 1 && check_cycle[k] > ends[1] + 1 &&
+        check_cycle[k] > done_cycle + 1)
+      continue;
+    if (check_cycle[k] <= ends[other] && check_cycle[k] <= ends[goal] && check_cycle[k] <= done_cycle)
+      continue;
+    if (int'(check_value[k]) != charge)
+      tb_fail($sformatf(
+              "%s reads %0d at %0d, before the last of the two ends and the release, expected %0d",
+              k == 0 ? "SPY_CHARGED" : "MON_CHARGED",
+              check_value[k],
+              check_cycle[k],
+              charge
+              ));
+  end
+  spy_compare(cap, 0, target, charge);
+  spy_wait_uncharged();
+  spy_wait_charge(RegMonCharged, 0, "MON_CHARGED");
+  wait_drained();
+  mon_expect(RegFreeCells, NumCells, "FREE_CELLS after the trial");
+endtask
+
+task automatic test_spy_release_both();
+  int estimate[2];
+  int miss;
+  int tries;
+  bit hits[2][int];
+  string name;
+  spy_meet_id = 32'd900;
+  mon_begin(SpyCopyMonDest, 16 * mon_max_event());
+  mon_class(0, 1, 0, PolicyModulo, AllPorts, 1);
+  mon_idle_classes(1);
+  spy_class_ports[0] = AllPorts;
+  spy_max_event[0]   = mon_max_event();
+  stop_error_poller();
+  estimate = '{0, 0};
+  for (int goal = 0; goal < 2; goal++) begin
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int later = 0; later < 2; later++) begin
+        tries = 0;
+        do begin
+          spy_both_trial(goal, later != 0, offset, estimate, miss);
+          hits[goal][miss] = 1'b1;
+          tries++;
+        end while (miss != offset && tries < 3);
+      end
+    end
+  end
+  for (int goal = 0; goal < 2; goal++) begin
+    name = goal == 0 ? "primary" : "copy";
+    $display("FIGURE spy_release_both_%s_end_hits %0d target>=1 %s", name, hits[goal].exists(0),
+             hits[goal].exists(0) ? "PASS" : "FAIL");
+    if (!hits[goal].exists(0)) tb_fail($sformatf("no release write met the %s's last beat", name));
+    if (!hits[goal].exists(-1) && !hits[goal].exists(-2))
+      tb_fail($sformatf("no release write just before the %s's last beat", name));
+    if (!hits[goal].exists(1) && !hits[goal].exists(2))
+      tb_fail($sformatf("no release write just after the %s's last beat", name));
+  end
+  mon_finish();
+  mon_check_class(0, mon_primaries_class[0], 0, 0);
+  err_poll_enable = 1'b1;
+  spy_finish();
+endtask
+
+// One RELEASE write near the freeze of an event held behind fillers, with a
+// read of SPY_STATUS just ahead of it. Cycles are counted from the rise of
+// irq_o, with only the SPY_FROZEN cause enabled.
+task automatic spy_freeze_trial(int aim, inout int lead, output int write_at, output int read_at,
+                                output bit read_frozen, output bit stayed);
+  tb_spy_capture cap;
+  tb_frag frag;
+  bit [31:0] target;
+  bit err;
+  longint release_stall;
+  longint planned;
+  longint read_cycle;
+  longint write_cycle;
+  longint rise;
+  logic [31:0] status;
+  logic [31:0] value;
+  stall_from[SpyMeetDest]  = cycle;
+  stall_until[SpyMeetDest] = MonForever;
+  for (int f = 0; f < int'(MonTakenAhead) + 2; f++) begin
+    frag = plan_fragment(0, spy_meet_next(), SpyFillerClass, random_bcid(), 0);
+  end
+  target = spy_meet_next();
+  plan_event(target, 0, AllPorts, 4, 12, random_bcid());
+  wait_links_idle();
+  wait_cycles(100);
+  spy_arm(0, target);
+  spy_expect_status(32'h3, 32'h1, "armed with the target held back");
+
+  // Release the output, then the read and the write at the planned cycles
+  release_stall = cycle + 30;
+  stall_until[SpyMeetDest] = release_stall;
+  planned = release_stall + lead + aim;
+  spy_read_at(RegSpyStatus, planned - 3, status, err, read_cycle);
+  spy_write_at(RegSpyCtrl, 32'h1 << SpyCtrlRelease, planned, err, write_cycle);
+  if (err) tb_fail("release write ended with PSLVERR");
+  wait_active = 1'b1;
+  while (spy_irq_rise < release_stall && cycle < release_stall + SpyChargeBound) @(posedge clk);
+  wait_active = 1'b0;
+  rise = spy_irq_rise;
+  if (rise < release_stall) begin
+    tb_fail("no SPY_FROZEN interrupt after the output was released");
+    rise = write_cycle;
+  end
+  spy_wait_emitted(target);
+  wait_cycles(100);
+  reg_read(RegSpyStatus, value);
+  stayed = value[SpyStatusFrozen];
+  write_at = int'(write_cycle - rise);
+  read_at = int'(read_cycle - rise);
+  read_frozen = status[SpyStatusFrozen];
+  lead += aim - write_at;
+  note($sformatf(
+       "target 0x%08h: interrupt at %0d, FROZEN read %0b at %0d, release written at %0d, %s",
+       target,
+       rise,
+       read_frozen,
+       read_at,
+       write_at,
+       stayed ? "still frozen" : "released"
+       ));
+  mon_expect(RegSpyEventId, target, "SPY_EVENT_ID after the trial");
+  if (value[SpyStatusArmed]) tb_fail("still armed after the freeze");
+
+  // An ignored release leaves the event frozen and readable for the next one
+  if (stayed) begin
+    cap = new();
+    spy_capture_event(cap, 1'b0);
+    spy_compare(cap, 0, target, spy_max_event[0]);
+    spy_release(cap);
+  end
+  spy_write(RegIrqStatus, 32'h1 << IrqSpyFrozen);
+  spy_wait_uncharged();
+  wait_drained();
+  mon_expect(RegFreeCells, NumCells, "FREE_CELLS after the trial");
+endtask
+
+task automatic test_spy_release_freeze();
+  localparam int First = -5;
+  localparam int Last = 5;
+  int lead;
+  int reach;
+  int trials;
+  int write_at;
+  int read_at;
+  bit read_frozen;
+  bit stayed;
+  int writes[$];
+  bit outcomes[$];
+  int clear_last;
+  int set_first;
+  int met;
+  int missing;
+  bit covered[int];
+  spy_meet_id = 32'd1000;
+  spy_class(0, 1, 0, PolicyModulo, AllPorts, SpySmallShare);
+  spy_idle_classes(1);
+  spy_class(SpyFillerClass, 1, 0, PolicyModulo, 32'h1, 1);
+  cfg_write(AddrIrqEnable, 32'h1 << IrqSpyFrozen);
+  stop_error_poller();
+
+  // Steer the release write over the cycles around the interrupt
+  lead = 10;
+  reach = First;
+  trials = 0;
+  clear_last = -1000;
+  set_first = 1000;
+  while (reach <= Last && trials < 3 * (Last - First + 1)) begin
+    spy_freeze_trial(reach, lead, write_at, read_at, read_frozen, stayed);
+    trials++;
+    writes.push_back(write_at);
+    outcomes.push_back(stayed);
+    if (read_frozen && read_at < set_first) set_first = read_at;
+    if (!read_frozen && read_at > clear_last) clear_last = read_at;
+    covered[write_at] = 1'b1;
+    while (reach <= Last && covered.exists(reach)) reach++;
+  end
+  missing = 0;
+  for (int k = First; k <= Last; k++) if (!covered.exists(k)) missing++;
+  if (missing != 0)
+    tb_fail($sformatf(
+            "%0d cycles of %0d to %0d not reached in %0d trials", missing, First, Last, trials));
+
+  // FROZEN as read decides each release: ignored while clear, taken once set
+  note($sformatf(
+       "FROZEN read clear up to %0d and set from %0d cycles from the interrupt",
+       clear_last,
+       set_first
+       ));
+  if (clear_last >= set_first)
+    tb_fail($sformatf("FROZEN read clear at %0d but set at %0d", clear_last, set_first));
+  if (set_first != clear_last + 1)
+    tb_fail($sformatf(
+            "the reads did not find the first cycle of FROZEN (clear to %0d, set from %0d)",
+            clear_last,
+            set_first
+            ));
+  met = 0;
+  foreach (writes[i]) begin
+    if (!outcomes[i] && writes[i] <= clear_last)
+      tb_fail($sformatf(
+              "release written at %0d, with FROZEN still clear, ended the freeze", writes[i]));
+    if (outcomes[i] && writes[i] >= set_first)
+      tb_fail($sformatf("release written at %0d, with FROZEN set, was ignored", writes[i]));
+    if (writes[i] == set_first - 1) met++;
+  end
+  $display("FIGURE spy_release_meets_freeze_hits %0d target>=1 %s", met,
+           met >= 1 ? "PASS" : "FAIL");
+  if (met == 0) tb_fail("no release write met the freeze");
+  err_poll_enable = 1'b1;
+  spy_finish();
+endtask
