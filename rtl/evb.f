@@ -52,6 +52,7 @@ rtl/evb_sched_dispatch.sv
 rtl/evb_sched_release.sv
 rtl/evb_sched_monitor.sv
 rtl/evb_sched_hold.sv
+rtl/evb_sched_spy.sv
 rtl/evb_sched.sv
 rtl/evb_pair_fifo.sv
 rtl/evb_egress_walk.sv

@@ -184,6 +184,15 @@ module evb_sched
   logic walk_release_valid;
   handle_t walk_release_handle;
   logic hold_busy;
+  logic [CellCountW:0] pending_cells;
+
+  // Spy
+  logic read_primary;
+  handle_t read_primary_handle;
+  class_t read_primary_cls;
+  dest_t read_primary_dest;
+  logic spy_keep;
+  logic spy_freeze;
 
   // Releases
   logic release_pick_valid;
@@ -271,6 +280,7 @@ module evb_sched
       .mon_charge_valid_o(mon_charge_valid_o),
       .mon_charge_cells_o(mon_charge_cells_o),
       .mon_stat_o        (mon_stat_o),
+      .pending_cells_o   (pending_cells),
       .copy_valid_o      (copy_valid),
       .copy_handle_o     (copy_handle),
       .copy_cls_o        (copy_cls),
@@ -522,6 +532,11 @@ module evb_sched
       .read_received_i   (read_received),
       .read_expected_i   (read_expected),
       .read_status_i     (read_status),
+      .read_primary_o    (read_primary),
+      .read_handle_o     (read_primary_handle),
+      .read_cls_o        (read_primary_cls),
+      .read_dest_o       (read_primary_dest),
+      .spy_keep_i        (spy_keep),
       .record_valid_o    (record_valid),
       .record_o          (record),
       .count_i           (count),
@@ -547,7 +562,31 @@ module evb_sched
     end
   end
 
-  // Hold copied events until both sends are done and their cells are walked
+  // Match the primaries against the spy's arming as their records are read
+  evb_sched_spy u_spy (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .ctrl_i         (spy_ctrl_i),
+      .room_i         (spy_room_i),
+      .pending_cells_i(pending_cells),
+      .frozen_i       (spy_frozen_o),
+      .read_valid_i   (read_primary),
+      .read_event_id_i(read_event_id),
+      .read_cls_i     (read_primary_cls),
+      .read_dest_i    (read_primary_dest),
+      .keep_o         (spy_keep),
+      .freeze_o       (spy_freeze),
+      .charge_valid_o (spy_charge_valid_o),
+      .charge_cells_o (spy_charge_cells_o),
+      .miss_o         (spy_miss_o),
+      .armed_o        (spy_armed_o)
+  );
+
+  assign spy_freeze_valid_o = spy_freeze;
+  assign spy_freeze_o       = record;
+
+  // Hold copied and frozen events until every reader is done and their cells are walked
   evb_sched_hold u_hold (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -562,9 +601,14 @@ module evb_sched
       .wait_copy_i          (wait_copy),
       .keep_o               (wait_keep),
       .monitored_o          (wait_monitored),
-      .record_valid_i       (record_valid && !record.copy && record.keep),
+      .record_valid_i       (record_valid && !record.copy),
       .record_handle_i      (record.handle),
       .record_received_i    (record.received),
+      .freeze_valid_i       (spy_freeze),
+      .freeze_handle_i      (read_primary_handle),
+      .freeze_cls_i         (read_primary_cls),
+      .unfreeze_i           (spy_ctrl_i.unfreeze),
+      .frozen_o             (spy_frozen_o),
       .done_valid_i         (done_valid_i),
       .done_i               (done_tracked),
       .done_release_o       (done_release),
@@ -577,7 +621,9 @@ module evb_sched
       .walk_done_i          (walk_done_i),
       .mon_return_valid_o   (mon_return_valid_o),
       .mon_return_cells_o   (mon_return_cells_o),
-      .mon_leak_cells_o     (mon_leak_cells_o),
+      .spy_return_valid_o   (spy_return_valid_o),
+      .spy_return_cells_o   (spy_return_cells_o),
+      .leak_cells_o         (hold_leak_cells_o),
       .busy_o               (hold_busy)
   );
 
@@ -629,13 +675,6 @@ module evb_sched
   assign release_handle_o     = release_handle_q;
   assign idle_o               = idle_q;
 
-  // The hold keeps its own received mask, and the rest of a record is for the egress
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic record_unused;
-  assign record_unused = ^{record.event_id, record.cls, record.dest, record.bcid, record.expected,
-                           record.status, record.monitored};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // The destination hint is used up by the destination choice
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
@@ -684,7 +723,12 @@ module evb_sched
   `EVB_ASSERT(ReleaseOfLiveHandle, release_valid_q |-> live_q[release_handle_q])
   `EVB_ASSERT(OpenOfFreeHandle, chosen_valid |-> !live_q[chosen_open.handle])
   `EVB_ASSERT(HolderOnlyLive, (u_hold.holder_q & ~live_q) == '0)
-  `EVB_ASSERT(KeptOnlyLive, (u_hold.kept_q & ~live_q) == '0)
+  `EVB_ASSERT(KeptOnlyLive, (u_hold.kept & ~live_q) == '0)
+  `EVB_ASSERT(FrozenLive, u_hold.frozen_q |-> live_q[u_hold.frozen_handle_q])
+  `EVB_ASSERT(
+      FreezeOfOfferedRecord,
+      spy_freeze |-> record_valid && !record.copy && record.keep && (record.handle == read_primary_handle))
+  `EVB_ASSERT(SpyKeepOnlyFreeze, spy_keep == spy_freeze)
   `EVB_ASSERT(
       ReleaseNotHeld,
       release_valid_q |-> !u_hold.holder_q[release_handle_q] && !u_hold.walk_wait_q[release_handle_q] && !u_hold.walk_owed_q[release_handle_q])

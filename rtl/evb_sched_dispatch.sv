@@ -46,6 +46,13 @@ module evb_sched_dispatch
     input  port_mask_t    read_expected_i,
     input  event_status_t read_status_i,
 
+    // Primary whose record is read in this cycle, for the spy's match, and the spy's keep
+    output logic    read_primary_o,
+    output handle_t read_handle_o,
+    output class_t  read_cls_o,
+    output dest_t   read_dest_o,
+    input  logic    spy_keep_i,
+
     // Record as it is offered
     output logic       record_valid_o,
     output event_rec_t record_o,
@@ -249,8 +256,13 @@ module evb_sched_dispatch
           status: close_fields.status,
           copy: dispatch_read_q.copy,
           monitored: dispatch_read_q.monitored,
-          keep: dispatch_read_q.keep
+          keep: dispatch_read_q.keep || spy_keep_i
       };
+
+  assign read_primary_o = dispatch_read_q.valid && !dispatch_read_q.copy;
+  assign read_handle_o = dispatch_read_q.handle;
+  assign read_cls_o = dispatch_read_q.cls;
+  assign read_dest_o = dispatch_read_q.dest;
 
   assign record_valid_o = dispatch_read_q.valid;
   assign record_o = read_event;
@@ -347,6 +359,7 @@ module evb_sched_dispatch
   `EVB_ASSERT(OneTakePerCycle, $onehot0({dispatch_i, bypass_i, copy_i}))
   `EVB_ASSERT(CopyToFreeDest, copy_i |-> dest_free_o[copy_dest_i])
   `EVB_ASSERT(WaitKeepOnlyPrimary, wait_keep_i |-> dispatch_wait_q.valid && !dispatch_wait_q.copy)
+  `EVB_ASSERT(SpyKeepOnlyPrimary, spy_keep_i |-> read_primary_o)
   `EVB_ASSERT_KNOWN(EventValidKnown, event_valid_o)
 
 endmodule

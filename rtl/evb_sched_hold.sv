@@ -1,4 +1,4 @@
-// Scheduler holds of copied events
+// Scheduler holds of copied and frozen events
 
 `include "evb_assert.svh"
 
@@ -27,10 +27,17 @@ module evb_sched_hold
     output logic    keep_o,
     output logic    monitored_o,
 
-    // Received mask of a kept primary, as its record is read
+    // Received mask of each primary, as its record is read
     input logic       record_valid_i,
     input handle_t    record_handle_i,
     input port_mask_t record_received_i,
+
+    // Freeze of the spy, its release and the frozen flag
+    input  logic    freeze_valid_i,
+    input  handle_t freeze_handle_i,
+    input  class_t  freeze_cls_i,
+    input  logic    unfreeze_i,
+    output logic    frozen_o,
 
     // Events the destinations are done with
     input  logic         [NumDests-1:0] done_valid_i,
@@ -48,10 +55,12 @@ module evb_sched_hold
     input  logic       walk_done_valid_i,
     input  walk_done_t walk_done_i,
 
-    // Charges returned to admission
+    // Charges returned to admission, with the cells a walk could not reach
     output logic        mon_return_valid_o,
     output cell_count_t mon_return_cells_o,
-    output cell_count_t mon_leak_cells_o,
+    output logic        spy_return_valid_o,
+    output cell_count_t spy_return_cells_o,
+    output cell_count_t leak_cells_o,
 
     // Status
     output logic busy_o
@@ -68,9 +77,11 @@ module evb_sched_hold
     class_t  cls;
   } walk_stage_t;
 
-  // Per-handle state
+  // Per-handle state. A kept primary holds the copy's charge, the spy's or both until its walk.
   logic [NumHandles-1:0] holder_q;
-  logic [NumHandles-1:0] kept_q;
+  logic [NumHandles-1:0] mon_kept_q;
+  logic [NumHandles-1:0] spy_kept_q;
+  logic [NumHandles-1:0] kept;
   logic [NumHandles-1:0] primary_done_q;
   logic [NumHandles-1:0] walk_owed_q;
   logic [NumHandles-1:0] walk_wait_q;
@@ -89,6 +100,15 @@ module evb_sched_hold
   logic copy_primary_same;
   logic whole_return;
   cell_count_t whole_cells;
+
+  // Frozen event
+  logic frozen_q;
+  handle_t frozen_handle_q;
+  logic unfreeze;
+  logic unfreeze_primary_now;
+  logic unfreeze_copy_now;
+  logic unfreeze_last;
+  logic copy_frozen_after;
 
   // Primary dones
   logic [NumDests-1:0] primary_done;
@@ -116,12 +136,16 @@ module evb_sched_hold
   cell_count_t walk_cells;
   cell_count_t both_cells;
 
-  // Walk dones of outstanding walks
+  // Walk dones of outstanding walks, and the charges each returns
   logic walk_done_valid;
+  logic walk_mon;
+  logic walk_spy;
 
   // Returns
   logic return_valid_q;
   cell_count_t return_cells_q;
+  logic spy_return_valid_q;
+  cell_count_t spy_return_cells_q;
   cell_count_t leak_cells_q;
 
   // Decide the keep bit and the monitored bit as the primary is dispatched. A copy done in the
@@ -179,18 +203,39 @@ module evb_sched_hold
     end
   end
 
-  assign copy_kept = kept_q[copy_done_handle_q] ||
+  assign copy_kept = mon_kept_q[copy_done_handle_q] ||
       (keep_o && (wait_handle_i == copy_done_handle_q));
   assign whole_return = copy_done_valid_q && !copy_kept;
   assign whole_cells = copy_done_cells_q;
+  assign kept = mon_kept_q | spy_kept_q;
 
-  // Release a primary done without keep as before, and hold a kept one for its walk
+  // Release the frozen event. A release that meets a freeze finds nothing frozen and is ignored.
+  assign unfreeze = unfreeze_i && frozen_q;
+
+  always_comb begin
+    unfreeze_primary_now = 1'b0;
+    for (int unsigned d = 0; d < NumDests; d++) begin
+      if (done_valid_i[d] && !done_i[d].copy && (done_i[d].handle == frozen_handle_q)) begin
+        unfreeze_primary_now = 1'b1;
+      end
+    end
+  end
+
+  assign unfreeze_copy_now = copy_done_valid_q && (copy_done_handle_q == frozen_handle_q);
+  assign unfreeze_last = unfreeze &&
+      (primary_done_q[frozen_handle_q] || unfreeze_primary_now) &&
+      (!holder_q[frozen_handle_q] || unfreeze_copy_now);
+  assign copy_frozen_after = frozen_q && !unfreeze_i && (frozen_handle_q == copy_done_handle_q);
+
+  // Release a primary done without keep as before, and hold a kept one for its walk. The walk
+  // is owed once the primary, a copy still pending at the take and the spy are all done with it.
   always_comb begin
     for (int unsigned d = 0; d < NumDests; d++) begin
       primary_done[d] = done_valid_i[d] && !done_i[d].copy;
-      primary_kept[d] = kept_q[done_i[d].handle];
-      primary_last[d] = !holder_q[done_i[d].handle] ||
-          (copy_done_valid_q && (copy_done_handle_q == done_i[d].handle));
+      primary_kept[d] = kept[done_i[d].handle];
+      primary_last[d] = (!holder_q[done_i[d].handle] ||
+          (copy_done_valid_q && (copy_done_handle_q == done_i[d].handle))) &&
+          !(frozen_q && !unfreeze_i && (frozen_handle_q == done_i[d].handle));
       done_release_o[d] = primary_done[d] && !primary_kept[d];
     end
   end
@@ -198,13 +243,16 @@ module evb_sched_hold
   // Update the per-handle state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      holder_q       <= '0;
-      kept_q         <= '0;
-      primary_done_q <= '0;
-      walk_owed_q    <= '0;
-      walk_wait_q    <= '0;
-      monitored_q    <= '0;
-      cls_q          <= '0;
+      holder_q        <= '0;
+      mon_kept_q      <= '0;
+      spy_kept_q      <= '0;
+      primary_done_q  <= '0;
+      walk_owed_q     <= '0;
+      walk_wait_q     <= '0;
+      monitored_q     <= '0;
+      cls_q           <= '0;
+      frozen_q        <= 1'b0;
+      frozen_handle_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NumCommitSlots; s++) begin
         if (copy_valid_i[s]) begin
@@ -220,15 +268,32 @@ module evb_sched_hold
         monitored_q[wait_handle_i] <= 1'b0;
       end
       if (keep_o) begin
-        kept_q[wait_handle_i] <= 1'b1;
+        mon_kept_q[wait_handle_i] <= 1'b1;
+      end
+
+      // Take the frozen handle and owe it the spy's charge
+      if (unfreeze) begin
+        frozen_q <= 1'b0;
+      end
+      if (freeze_valid_i) begin
+        frozen_q                    <= 1'b1;
+        frozen_handle_q             <= freeze_handle_i;
+        spy_kept_q[freeze_handle_i] <= 1'b1;
+        cls_q[freeze_handle_i]      <= freeze_cls_i;
       end
 
       if (copy_done_valid_q) begin
         holder_q[copy_done_handle_q] <= 1'b0;
-        if (copy_kept && (primary_done_q[copy_done_handle_q] || copy_primary_now)) begin
+        if (copy_kept && (primary_done_q[copy_done_handle_q] || copy_primary_now) &&
+            !copy_frozen_after) begin
           primary_done_q[copy_done_handle_q] <= 1'b0;
           walk_owed_q[copy_done_handle_q]    <= 1'b1;
         end
+      end
+
+      if (unfreeze_last) begin
+        primary_done_q[frozen_handle_q] <= 1'b0;
+        walk_owed_q[frozen_handle_q]    <= 1'b1;
       end
 
       for (int unsigned d = 0; d < NumDests; d++) begin
@@ -247,12 +312,13 @@ module evb_sched_hold
       end
       if (walk_done_valid) begin
         walk_wait_q[walk_done_i.handle] <= 1'b0;
-        kept_q[walk_done_i.handle]      <= 1'b0;
+        mon_kept_q[walk_done_i.handle]  <= 1'b0;
+        spy_kept_q[walk_done_i.handle]  <= 1'b0;
       end
     end
   end
 
-  // Keep the received mask of each kept primary for its walk
+  // Keep the received mask of each primary for a walk
   evb_ram_1r1w #(
       .Depth(NumHandles),
       .Width(NumPorts)
@@ -351,44 +417,54 @@ module evb_sched_hold
   assign release_walk_valid_o = walk_out_valid_q;
   assign release_walk_o = walk_out_q;
 
-  // Release the handle and return the whole charge, reporting the cells the walk could not reach
-  // as leaked. A walk done of a handle with no walk outstanding is dropped, so it can never
+  // Release the handle and return the charges it holds whole, reporting the cells the walk could
+  // not reach once. A walk done of a handle with no walk outstanding is dropped, so it can never
   // release a live handle.
   assign walk_cells = cfg_i.cls[cls_q[walk_done_i.handle]].max_event_cells;
   assign walk_done_valid = walk_done_valid_i && walk_wait_q[walk_done_i.handle];
+  assign walk_mon = walk_done_valid && mon_kept_q[walk_done_i.handle];
+  assign walk_spy = walk_done_valid && spy_kept_q[walk_done_i.handle];
   assign walk_release_valid_o = walk_done_valid;
   assign walk_release_handle_o = walk_done_i.handle;
 
-  // Add up returns that meet, so that the port carries one per cycle. The sum is built ahead of
-  // the late keep decision, which only selects it.
+  // Add up the monitor's returns that meet, so that the port carries one per cycle. The sum is
+  // built ahead of the late keep decision, which only selects it.
   assign both_cells = whole_cells + walk_cells;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      return_valid_q <= 1'b0;
-      return_cells_q <= '0;
-      leak_cells_q   <= '0;
+      return_valid_q     <= 1'b0;
+      return_cells_q     <= '0;
+      spy_return_valid_q <= 1'b0;
+      spy_return_cells_q <= '0;
+      leak_cells_q       <= '0;
     end else begin
-      return_valid_q <= whole_return || walk_done_valid;
-      if (whole_return && walk_done_valid) begin
+      return_valid_q <= whole_return || walk_mon;
+      if (whole_return && walk_mon) begin
         return_cells_q <= both_cells;
       end else if (whole_return) begin
         return_cells_q <= whole_cells;
-      end else if (walk_done_valid) begin
+      end else if (walk_mon) begin
         return_cells_q <= walk_cells;
       end else begin
         return_cells_q <= '0;
       end
+      spy_return_valid_q <= walk_spy;
+      spy_return_cells_q <= walk_spy ? walk_cells : '0;
       leak_cells_q <= walk_done_valid ? walk_done_i.unreached : '0;
     end
   end
 
   assign mon_return_valid_o = return_valid_q;
   assign mon_return_cells_o = return_cells_q;
-  assign mon_leak_cells_o   = leak_cells_q;
+  assign spy_return_valid_o = spy_return_valid_q;
+  assign spy_return_cells_o = spy_return_cells_q;
+  assign leak_cells_o = leak_cells_q;
+  assign frozen_o = frozen_q;
 
-  assign busy_o = (holder_q != '0) || (kept_q != '0) || (walk_owed_q != '0) ||
-      (walk_wait_q != '0) || walk_busy || copy_done_valid_q || return_valid_q;
+  assign busy_o = (holder_q != '0) || (kept != '0) || (walk_owed_q != '0) ||
+      (walk_wait_q != '0) || walk_busy || copy_done_valid_q || return_valid_q ||
+      spy_return_valid_q || frozen_q;
 
   // The grant vector repeats the index, a done carries more than its handle and copy bit, and
   // only held walk dones arrive here
@@ -406,8 +482,20 @@ module evb_sched_hold
       CopyDoneCellsOfClass,
       copy_done_valid_q |-> copy_done_cells_q == cfg_i.cls[cls_q[copy_done_handle_q]].max_event_cells)
   `EVB_ASSERT(KeepOnlyIfHolder, keep_o |-> holder_q[wait_handle_i])
-  `EVB_ASSERT(KeepOnce, keep_o |-> !kept_q[wait_handle_i])
-  `EVB_ASSERT(WalkOnlyForKept, walk_issue |-> kept_q[walk_pick_q] && !walk_wait_q[walk_pick_q])
+  `EVB_ASSERT(KeepOnce, keep_o |-> !kept[wait_handle_i])
+  `EVB_ASSERT(WalkOnlyForKept, walk_issue |-> kept[walk_pick_q] && !walk_wait_q[walk_pick_q])
+  `EVB_ASSERT(WalkNotFrozen, walk_issue |-> !(frozen_q && (frozen_handle_q == walk_pick_q)))
+  `EVB_ASSERT(FreezeOnlyUnfrozen, freeze_valid_i |-> !frozen_q)
+  `EVB_ASSERT(OneSpyChargePerFreeze, freeze_valid_i |-> !spy_kept_q[freeze_handle_i])
+  `EVB_ASSERT(FreezeNotWalking,
+              freeze_valid_i |-> !walk_owed_q[freeze_handle_i] && !walk_wait_q[freeze_handle_i])
+  `EVB_ASSERT(FrozenKeptForSpy, frozen_q |-> spy_kept_q[frozen_handle_q])
+  `EVB_ASSERT(FrozenNotOwed,
+              frozen_q |-> !walk_owed_q[frozen_handle_q] && !walk_wait_q[frozen_handle_q])
+  `EVB_ASSERT(UnfreezeOfKept, unfreeze |-> kept[frozen_handle_q])
+  `EVB_ASSERT(WalkDoneOfKept, walk_done_valid |-> kept[walk_done_i.handle])
+  `EVB_ASSERT(LeakWithReturn, (leak_cells_o != '0) |-> mon_return_valid_o || spy_return_valid_o)
+  `EVB_ASSERT(LeakWithinSpyReturn, spy_return_valid_o |-> leak_cells_o <= spy_return_cells_o)
   `EVB_ASSERT(WalkPickStillOwed, walk_issue |-> walk_owed_q[walk_pick_q])
   `EVB_ASSERT(WalkDoneOfIssued, walk_done_valid_i |-> walk_wait_q[walk_done_i.handle])
   `EVB_ASSERT(
@@ -433,6 +521,34 @@ module evb_sched_hold
   `EVB_COVER(ReleaseWalkIssued, release_walk_valid_o && release_walk_ready_i)
   `EVB_COVER(ChargeReturnedWhole, whole_return)
   `EVB_COVER(ReturnsMeet, whole_return && walk_done_valid)
+  `EVB_COVER(FrozenWithCopyPending, frozen_q && holder_q[frozen_handle_q])
+  `EVB_COVER(UnfreezeBeforePrimaryDone,
+             unfreeze && !primary_done_q[frozen_handle_q] && !unfreeze_primary_now)
+  `EVB_COVER(UnfreezeAfterPrimaryDone, unfreeze && primary_done_q[frozen_handle_q])
+  `EVB_COVER(UnfreezeWithPrimaryDone, unfreeze && unfreeze_primary_now)
+  `EVB_COVER(UnfreezeWithCopyDone, unfreeze && unfreeze_copy_now)
+  `EVB_COVER(UnfreezeMeetsFreeze, unfreeze_i && freeze_valid_i)
+  `EVB_COVER(BothChargesOnWalk, walk_mon && walk_spy)
+  `EVB_COVER(SpyAndMonReturnsMeet, walk_spy && whole_return)
+`ifndef SYNTHESIS
+  // Count the spy's charges not yet returned, one per freeze, to check that each returns once
+  int spy_charges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_charges_q <= 0;
+    end else begin
+      spy_charges_q <= spy_charges_q + int'(freeze_valid_i) - int'(spy_return_valid_q);
+    end
+  end
+
+  int spy_charges_held;
+
+  assign spy_charges_held = $countones(spy_kept_q) + int'(spy_return_valid_q);
+
+  `EVB_ASSERT(SpyChargeReturnedOnce, spy_charges_q == spy_charges_held)
+`endif
+
   `EVB_ASSERT_INIT(GroupsCoverHandles, NumGroups * GroupSize == NumHandles)
   `EVB_ASSERT_INIT(FourDestinations, NumDests == 4)
 

@@ -27,6 +27,9 @@ module evb_sched_monitor
     output cell_count_t [NumCommitSlots-1:0] mon_charge_cells_o,
     output mon_stat_t                        mon_stat_o,
 
+    // Charges of the choices that want a copy, decided in this cycle
+    output logic [CellCountW:0] pending_cells_o,
+
     // Copies made and chosen events sent to the monitoring destination itself
     output logic    [NumCommitSlots-1:0] copy_valid_o,
     output handle_t [NumCommitSlots-1:0] copy_handle_o,
@@ -92,7 +95,12 @@ module evb_sched_monitor
   logic [NumCommitSlots-1:0] to_mon_dest;
   logic [NumCommitSlots-1:0] wants_copy;
   cell_count_t [NumCommitSlots-1:0] charge;
+  cell_count_t [NumCommitSlots-1:0] arrive_charge;
+  logic [CellCountW:0] charge_pair_d;
   logic [CellCountW:0] charge_pair_q;
+  logic [NumCommitSlots-1:0] pending_d;
+  logic [CellCountW:0] pending_cells_d;
+  logic [CellCountW:0] pending_cells_q;
   logic [NumCommitSlots-1:0] has_place;
   logic [NumCommitSlots-1:0] fits;
   logic [NumCommitSlots-1:0] copy;
@@ -198,15 +206,32 @@ module evb_sched_monitor
     end
   end
 
+  // Look up the charges of the arriving closes, and sum those that will want a copy. The sums
+  // are built ahead of the choice, which only selects among them.
+  always_comb begin
+    for (int unsigned s = 0; s < NumCommitSlots; s++) begin
+      arrive_charge[s] = cfg_i.cls[arrive_cls_i[s]].max_event_cells;
+      pending_d[s] = chosen[s] && (arrive_dest_i[s] != cfg_i.mon_dest);
+    end
+    charge_pair_d = {1'b0, arrive_charge[0]} + {1'b0, arrive_charge[1]};
+    case (pending_d)
+      2'b11:   pending_cells_d = charge_pair_d;
+      2'b01:   pending_cells_d = {1'b0, arrive_charge[0]};
+      2'b10:   pending_cells_d = {1'b0, arrive_charge[1]};
+      default: pending_cells_d = '0;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
         count_q[c] <= '0;
       end
-      hit_first_q   <= '0;
-      hit_second_q  <= '0;
-      choice_q      <= '0;
-      charge_pair_q <= '0;
+      hit_first_q     <= '0;
+      hit_second_q    <= '0;
+      choice_q        <= '0;
+      charge_pair_q   <= '0;
+      pending_cells_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
         count_q[c] <= run_start_i ? '0 : count_d[c];
@@ -219,11 +244,11 @@ module evb_sched_monitor
           choice_q[s].handle <= closed_i[s].handle;
           choice_q[s].cls    <= arrive_cls_i[s];
           choice_q[s].dest   <= arrive_dest_i[s];
-          choice_q[s].charge <= cfg_i.cls[arrive_cls_i[s]].max_event_cells;
+          choice_q[s].charge <= arrive_charge[s];
         end
       end
-      charge_pair_q <= {1'b0, cfg_i.cls[arrive_cls_i[0]].max_event_cells} +
-          {1'b0, cfg_i.cls[arrive_cls_i[1]].max_event_cells};
+      charge_pair_q   <= charge_pair_d;
+      pending_cells_q <= pending_cells_d;
     end
   end
 
@@ -281,6 +306,7 @@ module evb_sched_monitor
   end
 
   assign mon_stat_o = stat_q;
+  assign pending_cells_o = pending_cells_q;
 
   // Keep the copies waiting for the monitoring destination in choice order
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -337,6 +363,12 @@ module evb_sched_monitor
   `EVB_ASSERT(
       ChargePairOfChoices,
       choice_q[0].valid && choice_q[1].valid |-> charge_pair_q == {1'b0, charge[0]} + {1'b0, charge[1]})
+  `EVB_ASSERT(
+      PendingOfChoices,
+      pending_cells_q == ({1'b0, wants_copy[0] ? charge[0] : '0} + {1'b0, wants_copy[1] ? charge[1] : '0}))
+  `EVB_ASSERT(
+      ChargesWithinPending,
+      ({1'b0, copy[0] ? charge[0] : '0} + {1'b0, copy[1] ? charge[1] : '0}) <= pending_cells_q)
   for (genvar c = 0; c < NumClasses; c++) begin : gen_class_checks
     `EVB_ASSERT(PrescaleFlagsCurrent,
                 (closed_valid_i != '0) |->

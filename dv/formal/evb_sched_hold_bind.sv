@@ -1,4 +1,4 @@
-// Bind the hold, release walk and charge return checks
+// Bind the hold, freeze, release walk and charge return checks
 
 bind evb_sched_hold evb_sched_hold_check u_sched_hold_check (
     .clk_i                (clk_i),
@@ -11,6 +11,11 @@ bind evb_sched_hold evb_sched_hold_check u_sched_hold_check (
     .wait_handle_i        (wait_handle_i),
     .wait_copy_i          (wait_copy_i),
     .keep_o               (keep_o),
+    .freeze_valid_i       (freeze_valid_i),
+    .freeze_handle_i      (freeze_handle_i),
+    .freeze_cls_i         (freeze_cls_i),
+    .unfreeze_i           (unfreeze_i),
+    .frozen_o             (frozen_o),
     .done_valid_i         (done_valid_i),
     .done_i               (done_i),
     .done_release_o       (done_release_o),
@@ -25,7 +30,10 @@ bind evb_sched_hold evb_sched_hold_check u_sched_hold_check (
     .read_path_handle_i   ({walk_stage2_q.handle, walk_stage1_q.handle}),
     .read_path_cls_i      ({walk_stage2_q.cls, walk_stage1_q.cls}),
     .unit_holder_i        (holder_q),
-    .unit_kept_i          (kept_q),
+    .unit_kept_i          (kept),
+    .unit_mon_kept_i      (mon_kept_q),
+    .unit_spy_kept_i      (spy_kept_q),
+    .unit_frozen_handle_i (frozen_handle_q),
     .unit_primary_done_i  (primary_done_q),
     .unit_walk_owed_i     (walk_owed_q),
     .unit_walk_wait_i     (walk_wait_q),
@@ -34,5 +42,7 @@ bind evb_sched_hold evb_sched_hold_check u_sched_hold_check (
     .unit_judged_handle_i (copy_done_handle_q),
     .mon_return_valid_o   (mon_return_valid_o),
     .mon_return_cells_o   (mon_return_cells_o),
-    .mon_leak_cells_o     (mon_leak_cells_o)
+    .spy_return_valid_o   (spy_return_valid_o),
+    .spy_return_cells_o   (spy_return_cells_o),
+    .leak_cells_o         (leak_cells_o)
 );

@@ -50,6 +50,11 @@ module tb_evb_sched;
     bit          keep;
     bit          walk_issued;
     bit          walk_done;
+    // Spy
+    bit          frozen;
+    bit          unfrozen;
+    longint      unfreeze_cycle;
+    bit          spy_returned;
   } event_t;
 
   logic clk;
@@ -74,8 +79,19 @@ module tb_evb_sched;
   cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
   logic mon_return_valid;
   cell_count_t mon_return_cells;
-  cell_count_t mon_leak_cells;
   mon_stat_t mon_stat;
+  spy_ctrl_t spy_ctrl;
+  cell_count_t spy_room;
+  logic spy_charge_valid;
+  cell_count_t spy_charge_cells;
+  logic spy_return_valid;
+  cell_count_t spy_return_cells;
+  logic spy_freeze_valid;
+  event_rec_t spy_freeze;
+  logic spy_miss;
+  logic spy_armed;
+  logic spy_frozen;
+  cell_count_t hold_leak_cells;
   logic release_walk_valid;
   walk_job_t release_walk;
   logic release_walk_ready;
@@ -131,6 +147,58 @@ module tb_evb_sched;
   bit close_mark_valid[NumClasses];
   event_id_t close_mark[NumClasses];
 
+  // Spy model: arming, the frozen event, charges, and the matches waiting for their fit check
+  typedef enum int {
+    MeetNone,
+    MeetArm,
+    MeetDisarm,
+    MeetRelease
+  } spy_meet_e;
+
+  typedef struct {
+    longint  cycle;
+    handle_t handle;
+    class_t  cls;
+    longint  room;
+    bit      froze;
+  } spy_fit_t;
+
+  typedef struct {
+    handle_t     handle;
+    longint      due;
+    cell_count_t unreached;
+  } walk_return_t;
+
+  spy_ctrl_t spy_ctrl_q;
+  spy_meet_e spy_meet;
+  int spy_meets[4];
+  handle_t spy_release_with;
+  bit spy_release_with_done;
+  bit spy_release_with_copy;
+  int spy_release_delay;
+  logic spy_done_hit;
+  logic [3:0] spy_done_hits_q;
+  int spy_release_done_meets;
+  int spy_release_copy_meets;
+  int spy_fits_with_copies;
+  bit spy_model_armed;
+  bit spy_model_frozen;
+  handle_t spy_model_handle;
+  bit spy_judged;
+  bit spy_judged_freeze;
+  handle_t spy_judged_handle;
+  spy_fit_t spy_fits[$];
+  walk_return_t walk_done_sent[$];
+  longint spy_cap;
+  longint spy_shared;
+  longint spy_charged;
+  longint spy_total_charged;
+  longint spy_total_returned;
+  int spy_freezes;
+  int spy_misses;
+  int spy_returns;
+  int spy_matches_frozen;
+
   // Egress models, each holding one event being sent and, ahead, one more taken early
   bit egress_busy[NumDests];
   int egress_left[NumDests];
@@ -164,8 +232,19 @@ module tb_evb_sched;
       .mon_charge_cells_o  (mon_charge_cells),
       .mon_return_valid_o  (mon_return_valid),
       .mon_return_cells_o  (mon_return_cells),
-      .mon_leak_cells_o    (mon_leak_cells),
       .mon_stat_o          (mon_stat),
+      .spy_ctrl_i          (spy_ctrl),
+      .spy_room_i          (spy_room),
+      .spy_charge_valid_o  (spy_charge_valid),
+      .spy_charge_cells_o  (spy_charge_cells),
+      .spy_return_valid_o  (spy_return_valid),
+      .spy_return_cells_o  (spy_return_cells),
+      .spy_freeze_valid_o  (spy_freeze_valid),
+      .spy_freeze_o        (spy_freeze),
+      .spy_miss_o          (spy_miss),
+      .spy_armed_o         (spy_armed),
+      .spy_frozen_o        (spy_frozen),
+      .hold_leak_cells_o   (hold_leak_cells),
       .release_walk_valid_o(release_walk_valid),
       .release_walk_o      (release_walk),
       .release_walk_ready_i(release_walk_ready),
@@ -175,6 +254,7 @@ module tb_evb_sched;
   );
 
   `include "tb_evb_sched_monitor.svh"
+  `include "tb_evb_sched_spy.svh"
 
   initial begin
     clk = 1'b0;
@@ -542,6 +622,7 @@ module tb_evb_sched;
             stall_pct
         ) && !egress_refuse[d];
       end
+      spy_step();
 
       // Return the freed out-of-order places, never more than were closed
       for (int c = 0; c < NumClasses; c++) begin
@@ -574,6 +655,14 @@ module tb_evb_sched;
                e.keep,
                e.walk_done
                ));
+        end else if (e.frozen && (!e.unfrozen || !e.walk_done || !e.spy_returned)) begin
+          fail($sformatf(
+               "release of frozen handle %0d with release %0d, walk done %0d, charge returned %0d",
+               release_handle,
+               e.unfrozen,
+               e.walk_done,
+               e.spy_returned
+               ));
         end else begin
           events[release_handle].live = 0;
           free_handles.push_back(release_handle);
@@ -604,6 +693,7 @@ module tb_evb_sched;
     end
     if (!idle) fail($sformatf("%s: scheduler not idle after draining", what));
     check_mon_drained(what);
+    check_spy_drained(what);
     for (int c = 0; c < NumClasses; c++) begin
       if (ooo_freed[c] != ooo_opened[c]) begin
         fail($sformatf(
@@ -1058,42 +1148,7 @@ module tb_evb_sched;
     disable fork;
     $display("tb_evb_sched: reset at cycle %0d with %0d opened and %0d released", cycle, opened,
              released);
-    rst_n <= 1'b0;
-    @(posedge clk);
-
-    // Forget every event, as the reset does
-    open_requests  = {};
-    close_requests = {};
-    free_handles   = {};
-    for (int h = 0; h < NumHandles; h++) begin
-      events[h].live = 0;
-      free_handles.push_back(handle_t'(h));
-    end
-    for (int d = 0; d < NumDests; d++) begin
-      egress_busy[d] = 0;
-      egress_next_valid[d] = 0;
-      for (int c = 0; c < NumClasses; c++) begin
-        last_open_serial[d][c]  = -1;
-        last_close_serial[d][c] = -1;
-      end
-    end
-    opened = 0;
-    released = 0;
-    sent_count = 0;
-    discarded = 0;
-    clear_ooo_model();
-    clear_mon_model();
-    repeat (2) @(posedge clk);
-    open_valid   <= 1'b0;
-    closed_valid <= '0;
-    event_ready  <= '0;
-    done_valid   <= '0;
-    walk_done_valid <= 1'b0;
-    release_walk_ready <= 1'b0;
-    run_start    <= 1'b0;
-    for (int d = 0; d < NumDests; d++) egress_refuse[d] = 0;
-    @(negedge clk);
-    if (!idle) fail("not idle in reset");
+    reset_dut();
 
     // Release the reset and open an event in the same cycle
     rst_n = 1'b1;
@@ -1131,6 +1186,49 @@ module tb_evb_sched;
     if (events[rec.handle].serial == first_serial && !events[rec.handle].done) begin
       fail("event opened in the first cycle after reset was not sent");
     end
+  endtask
+
+  // Hold the scheduler in reset and forget every event, as the reset does. The reset is still
+  // asserted when this returns.
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    @(posedge clk);
+
+    // Forget every event, as the reset does
+    open_requests  = {};
+    close_requests = {};
+    free_handles   = {};
+    for (int h = 0; h < NumHandles; h++) begin
+      events[h].live = 0;
+      free_handles.push_back(handle_t'(h));
+    end
+    for (int d = 0; d < NumDests; d++) begin
+      egress_busy[d] = 0;
+      egress_next_valid[d] = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        last_open_serial[d][c]  = -1;
+        last_close_serial[d][c] = -1;
+      end
+    end
+    opened = 0;
+    released = 0;
+    sent_count = 0;
+    discarded = 0;
+    clear_ooo_model();
+    clear_mon_model();
+    clear_spy_model();
+    repeat (2) @(posedge clk);
+    open_valid   <= 1'b0;
+    closed_valid <= '0;
+    event_ready  <= '0;
+    done_valid   <= '0;
+    walk_done_valid <= 1'b0;
+    release_walk_ready <= 1'b0;
+    run_start    <= 1'b0;
+    for (int d = 0; d < NumDests; d++) egress_refuse[d] = 0;
+    @(negedge clk);
+    if (!idle) fail("not idle in reset");
+    if (spy_armed || spy_frozen) fail("spy armed or frozen in reset");
   endtask
 
   // Stop a run that has events waiting and releases none
@@ -1214,6 +1312,11 @@ module tb_evb_sched;
     walk_done = '0;
     mon_room = '0;
     clear_mon_model();
+    spy_room = '0;
+    spy_cap = 0;
+    spy_shared = 0;
+    spy_release_with = '0;
+    clear_spy_model();
     for (int d = 0; d < NumDests; d++) egress_refuse[d] = 0;
     open_valid = 1'b0;
     open_rec = '0;
@@ -1252,6 +1355,13 @@ module tb_evb_sched;
       "mon_reset": mon_reset();
       "mon_pair": mon_pair_closes(num_events);
       "mon_meet": mon_returns_meet(num_events);
+      "spy_modes": spy_modes();
+      "spy_miss": spy_miss_room();
+      "spy_release": spy_release_orders();
+      "spy_copy": spy_with_copy();
+      "spy_pulses": spy_pulses();
+      "spy_reset": spy_reset();
+      "spy_random": spy_random(num_events);
       `include "tb_evb_sched_quantum.svh"
       "policies": begin
         // Each policy in trigger mode, then hint falling back in data mode
@@ -1290,6 +1400,7 @@ module tb_evb_sched;
              ooo_held_max);
     if (ooo_pct > 0 && ooo_opened.sum() == 0) fail("no out-of-order open was made");
     report_mon();
+    report_spy();
     $display("tb_evb_sched: shortest time from close to the event taken by its output: %0d cycles",
              min_latency);
     if (errors == 0) begin

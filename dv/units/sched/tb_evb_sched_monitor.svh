@@ -61,6 +61,9 @@
     events[h].keep = 0;
     events[h].walk_issued = 0;
     events[h].walk_done = 0;
+    events[h].frozen = 0;
+    events[h].unfrozen = 0;
+    events[h].spy_returned = 0;
   endfunction
 
   // Forget every copy, charge and walk, as a reset does
@@ -141,10 +144,12 @@
     end else if (!events[rec.handle].offered) begin
       events[rec.handle].offered = 1;
       events[rec.handle].offer_cycle = cycle;
+      spy_judge(d, rec);
     end
   endfunction
 
-  // Check the header bits of a primary against the copy's progress
+  // Check the header bits of a primary against the copy's progress and the spy's freeze, which
+  // was judged as the record was first offered
   function automatic void check_primary_bits(int d, event_rec_t rec);
     event_t e;
     bit copy_before;
@@ -154,8 +159,13 @@
       fail($sformatf("primary of handle %0d on destination %0d: monitored %0d, expected %0d",
                      rec.handle, d, rec.monitored, e.chosen && e.mon_only));
     end
+    events[rec.handle].keep = rec.keep;
+    if (rec.keep) kept_count++;
     if (!e.copied) begin
-      if (rec.keep) fail($sformatf("primary of handle %0d kept with no copy", rec.handle));
+      if (rec.keep !== e.frozen) begin
+        fail($sformatf("primary of handle %0d with no copy: keep %0d, frozen %0d", rec.handle,
+                       rec.keep, e.frozen));
+      end
       return;
     end
     copy_after  = !e.copy_done || e.copy_done_cycle >= e.offer_cycle;
@@ -163,13 +173,11 @@
     if (copy_after && !rec.keep) begin
       fail($sformatf("primary of handle %0d not kept while its copy is pending", rec.handle));
     end
-    if (copy_before && rec.keep) begin
+    if (copy_before && rec.keep && !e.frozen) begin
       fail($sformatf("primary of handle %0d kept after its copy was done", rec.handle));
     end
-    events[rec.handle].keep = rec.keep;
-    if (rec.keep) begin
-      kept_count++;
-    end else begin
+    if (e.frozen && !rec.keep) fail($sformatf("frozen primary of handle %0d not kept", rec.handle));
+    if (!rec.keep) begin
       unkept_count++;
       whole_returns_expected++;
     end
@@ -232,16 +240,13 @@
       if (mon_return_valid) begin
         mon_charged -= longint'(mon_return_cells);
         mon_total_returned += longint'(mon_return_cells);
-        mon_total_leaked += longint'(mon_leak_cells);
         mon_last_return = longint'(mon_return_cells);
         mon_return_count++;
         if (mon_charged < 0) fail($sformatf("returns exceed charges by %0d cells", -mon_charged));
-        if (mon_leak_cells > mon_return_cells) begin
-          fail($sformatf("%0d cells leaked with a return of %0d", mon_leak_cells, mon_return_cells));
-        end
-      end else if (mon_leak_cells != '0) begin
-        fail($sformatf("%0d cells leaked with no return", mon_leak_cells));
       end
+
+      // Take the walk's unreached cells once, with the returns of the walk done a cycle before
+      check_walk_returns();
 
       // Judge the outcomes reported for the choices of the cycle before
       if (mon_stat.copied == '1) paired_copies++;
@@ -253,6 +258,9 @@
         end
       end
 
+      // Judge the spy's matches of the cycle before against the copies decided with them
+      check_spy_fits();
+
       prev_room = longint'(mon_room);
       prev_charge_valid = mon_charge_valid;
       prev_charge_cells = mon_charge_cells;
@@ -260,6 +268,7 @@
       if (room > mon_shared) room = mon_shared;
       if (room < 0) room = 0;
       mon_room <= cell_count_t'(room);
+      step_spy_room();
     end
   end
 
@@ -316,10 +325,11 @@
         walk_t job;
         event_t e;
         e = events[release_walk.handle];
-        if (!e.live || !e.copied || !e.keep || !e.copy_done || !e.done || e.walk_issued) begin
-          fail($sformatf("walk of handle %0d live %0d copied %0d keep %0d copy done %0d done %0d issued %0d",
+        if (!e.live || !e.keep || (e.copied && !e.copy_done) || !e.done || e.walk_issued ||
+            (!e.copied && !e.frozen) || (e.frozen && !e.unfrozen)) begin
+          fail($sformatf("walk of handle %0d live %0d copied %0d keep %0d copy done %0d done %0d issued %0d frozen %0d released %0d",
                          release_walk.handle, e.live, e.copied, e.keep, e.copy_done, e.done,
-                         e.walk_issued));
+                         e.walk_issued, e.frozen, e.unfrozen));
         end
         if (!release_walk.held || release_walk.ports !== e.rec.received ||
             release_walk.cls !== e.open.cls) begin
@@ -343,6 +353,7 @@
         job = walk_jobs.pop_front();
         walk_done_valid <= 1'b1;
         walk_done <= '{handle: job.handle, held: 1'b1, unreached: job.unreached};
+        walk_done_sent.push_back('{handle: job.handle, due: cycle + 2, unreached: job.unreached});
         events[job.handle].walk_done = 1;
         mon_total_unreached += longint'(job.unreached);
         walks_done++;
@@ -376,7 +387,7 @@
     end
     expected_return = mon_total_charged;
     if (mon_total_returned != expected_return || mon_charged != 0 ||
-        mon_total_leaked != mon_total_unreached) begin
+        mon_total_leaked != mon_total_unreached || walk_done_sent.size() != 0) begin
       fail($sformatf("%s: %0d cells charged, %0d returned, %0d unreached, %0d leaked", what,
                      mon_total_charged, mon_total_returned, mon_total_unreached,
                      mon_total_leaked));
