@@ -1017,11 +1017,12 @@ Spy charge
 ~~~~~~~~~~
 
 The spy is charged the class's maximum event size (see `Admission`_), as a
-copy is, when it freezes an event. The charge fits when, added to
-``SPY_CHARGED``, it does not exceed ``SPY_CELLS``, and when the spy's charge
-together with the charges of the copies being decided in the same cycle
-would fit as one copy's charge by the rules of `Choice`_ (free shared cells,
-the lossless headroom and BUSY cause 0). No charge fits while the
+copy is, when it freezes an event. The charge fits when the spy's charge,
+together with the charges of the events whose copy is decided in the same
+cycle (whether the copy is then made or skipped), does not exceed
+``SPY_CELLS`` less ``SPY_CHARGED``, and would fit as one copy's charge by
+the rules of `Choice`_ (free shared cells, the lossless headroom and BUSY
+cause 0). No charge fits while the
 configuration is invalid, or in the 16 cycles after a configuration load
 that changes ``XOFF_CELLS``, ``XON_CELLS``, ``HEADROOM_CELLS``, a class's
 ``LOSSLESS`` bit, its expected ports or its ``ALPHA_LOG2``, which holds for a
