@@ -1257,6 +1257,259 @@ monitoring tests ``mon_prescale``, ``mon_stalled_primary``,
 ``mon_link_error`` and ``mon_reset``, and ``smoke``, passed with them and no
 assertion fired (seeds 301, 302, 307, 308 and 11, with the arguments of ``dv/tb/tests.list``).
 
+Spy reads
+---------
+
+Two checkers cover the spy's reads of a frozen event. ``evb_read_arb_check``
+is bound into ``evb_read_arb``, the cell read arbiter of the buffer, and
+``evb_spy_check`` into ``evb_spy``, the reader that answers the spy
+registers. Both run in their own proofs and in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Checker
+     - Bound into
+     - Reference state
+   * - ``evb_read_arb_check``
+     - ``evb_read_arb``
+     - The cycles the spy has waited while its bank was not blocked, and
+       the requests and grants of the last cycle.
+   * - ``evb_spy_check``
+     - ``evb_spy``
+     - The open request with its age, whether an event was frozen when it
+       was taken, the handle and class of the last freeze, the granted reads
+       in flight, and the last descriptor returned with its port.
+
+Spy read properties
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Statement
+   * - ``SpyGrantedInTime``
+     - A spy read is granted no later than the cycle after it has waited 4
+       cycles (``SpyGuardCycles``) in which its bank was not blocked, so
+       each cell read of the spy reaches a read slot within 5 such cycles.
+       Cycles in which a write blocks its bank do not count.
+   * - ``SpyGrantOnlyRequested``, ``SpyNeverBlocked``
+     - The spy is granted only while it asks, and never in a blocked bank.
+   * - ``SpyAloneInSlot``, ``SpyOnlyInLastSlot``, ``SpyOutsideOtherBank``
+     - A spy grant fills the last slot alone with the spy's read, slot 0
+       never carries the spy, and the spy's bank differs from that of a
+       grant in slot 0.
+   * - ``GrantOnlyRequests``, ``OneGrantPerSlot``, ``EverySlotGranted``,
+       ``SlotsDiffer``
+     - With the spy present, an output is granted only what it requests,
+       the grants equal the filled slots in number, every filled slot
+       carries the read of a granted requester, and two slots of one
+       output are its head and its next read.
+   * - ``GrantsInDifferentBanks``, ``GrantsAvoidBlockedBanks``,
+       ``ReadBanksOfSlots``
+     - The two slots read different banks, and no slot and no bank in
+       ``read_banks_o`` is blocked.
+   * - ``AnswerOwed``, ``AnswerWithinLimit``
+     - Every answer belongs to an open request, and a request is answered
+       no later than 1,023 cycles (``SpyWaitLimit`` - 1) after it arrives.
+       Together they give exactly one answer per request.
+   * - ``AnswerOkOnlyFrozen``
+     - An answer without an error comes only for a request that arrived
+       while an event was frozen and met no freeze before its answer.
+   * - ``CellReadOnlyServing``, ``DescReadOnlyServing``
+     - A new cell or descriptor read is issued only while such a request is
+       open and unanswered. A read that waits for its grant may outlive an
+       abandoned request, because the reader holds every read until it is
+       taken.
+   * - ``CellReadKept``, ``CellReadOfFrozen``
+     - Every cell read carries ``keep``, and a new one carries the class of
+       the last freeze.
+   * - ``DescReadOfFrozen``
+     - A new descriptor read names the handle of the last freeze and the
+       port of the request.
+   * - ``DataWithinStored``
+     - A data answer without an error comes only for a word below the
+       stored words of the last descriptor returned for the frozen event,
+       and that descriptor is of the request's port.
+
+The reader checker also asserts seven helper properties, which the proof
+needs to be inductive and which run in simulation like the others. They tie
+the reader's state and timer to the open request (``IdleWhenClosed``,
+``BusyUntilAnswer``, ``TimerFollowsAge``), its cached descriptor to the last
+one returned (``DescMatchesShadow``, ``DescOfRequest``) and its range
+compare to the request's word (``RangeOfRequest``, ``WalkInRange``).
+
+Assumptions of the spy read jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both jobs start in reset, and the reset is free after the first cycle.
+
+The arbiter job assumes what the outputs and the spy promise, as the
+arbiter's own assertions state it. Each output holds its head and next
+read until the head is granted, moves the next read up when only the head
+is granted, and has a next read only behind a head. The spy holds its read
+until it is granted. The blocked banks and the read addresses are free.
+
+The reader job assumes that requests come one at a time, a new one no
+earlier than the cycle of the answer to the last. The buffer returns the
+link of a granted cell read 5 cycles after the grant and its data 6 cycles
+after it, and the descriptor banks return a descriptor 3 cycles after its
+grant. The grants, the returned descriptors, links and data, the freezes
+and the frozen flag are free. So the job also covers a freeze or a release
+in the middle of a request, which the registers cannot cause because a spy
+read holds the APB port. In simulation the three return delays are checked
+as assertions (``DescReturnDelay``, ``LinkReturnDelay`` and
+``DataReturnDelay``).
+
+Spy read jobs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 18 12 12
+
+   * - Job
+     - Method
+     - Depth
+     - Result
+     - Time
+   * - ``read_arb_spy``
+     - PDR (``abc pdr``)
+     - unbounded
+     - pass
+     - 1 s
+   * - ``read_arb_spy_cover``
+     - cover (smtbmc, Yices)
+     - 12 cycles
+     - all 3 reached (steps 1, 5 and 5)
+     - 2 s
+   * - ``spy_reader``
+     - PDR
+     - unbounded
+     - pass
+     - 45 s
+   * - ``spy_reader_cover``
+     - cover (smtbmc, Yices)
+     - 24 cycles
+     - both reached (steps 18 and 21)
+     - 5 s
+
+All four jobs are listed in ``dv/formal/ci_proofs.txt``. The times come from
+one job at a time on a machine shared with other work. The covers reach a
+spy grant in the cycle the bound allows while outputs ask
+(``CoverSpyAtBound``), a spy grant beside an output in slot 0, a spy whose
+bank is blocked after the guard has risen, a word answered after a
+descriptor read and a walk, and a word answered from the last cell read.
+
+Each property was shown to fail by planting one fault in a copy of the RTL
+and running the job as a bounded check, or as PDR for the wait limit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 32 12
+
+   * - Fault
+     - Failed assertion
+     - Depth
+   * - The guard raised one cycle late
+     - ``SpyGrantedInTime``
+     - 12
+   * - The spy granted in a blocked bank
+     - ``SpyNeverBlocked``
+     - 10
+   * - The spy granted without a request
+     - ``SpyGrantOnlyRequested``
+     - 10
+   * - The spy granted when a second head fills the last slot
+     - ``OneGrantPerSlot``
+     - 10
+   * - The spy's bank not compared with slot 0
+     - ``SpyOutsideOtherBank``
+     - 10
+   * - Slot 1 given the next read of the first output in place of the spy's
+     - ``SpyAloneInSlot``, ``EverySlotGranted``
+     - 1
+   * - Slot 0 marked as the spy's
+     - ``SpyOnlyInLastSlot``
+     - 1
+   * - A head granted without its request
+     - ``GrantOnlyRequests``
+     - 1
+   * - Slot 1 named after the first output when a second head fills it
+     - ``SlotsDiffer``, ``EverySlotGranted``
+     - 1
+   * - A pair allowed in one bank
+     - ``GrantsInDifferentBanks``
+     - 10
+   * - The outputs granted in blocked banks
+     - ``GrantsAvoidBlockedBanks``, ``ReadBanksOfSlots``
+     - 10
+   * - The last decision one cycle later (timer at 1,023)
+     - ``AnswerWithinLimit``
+     - 1,028
+   * - The answer state repeated
+     - ``AnswerOwed``
+     - 22
+   * - A request taken while no event is frozen
+     - ``AnswerOkOnlyFrozen``, ``CellReadOnlyServing``,
+       ``DescReadOnlyServing``
+     - 16
+   * - A freeze not abandoning the request
+     - ``DescReadOfFrozen``
+     - 16
+   * - Cell reads without ``keep``
+     - ``CellReadKept``
+     - 16
+   * - Cell reads with a class from the request
+     - ``CellReadOfFrozen``
+     - 16
+   * - The cached descriptor kept across a freeze
+     - ``DataWithinStored``, ``DescMatchesShadow``
+     - 22
+   * - The range compare without the stored words
+     - ``DataWithinStored``, ``RangeOfRequest``
+     - 22
+   * - The cached descriptor used for any port
+     - ``DataWithinStored``, ``DescOfRequest``
+     - 22
+   * - The timer not restarted by a request
+     - ``TimerFollowsAge``
+     - 12
+   * - A descriptor return ending the request without an answer
+     - ``BusyUntilAnswer``
+     - 16
+   * - A refused request left in the check state
+     - ``IdleWhenClosed``
+     - 12
+   * - A word out of range walked
+     - ``WalkInRange``
+     - 22
+
+The depth is that of the bounded check, except for the wait limit, where
+it is the step of the counterexample.
+
+The following are not proved:
+
+* The spy's answer data. The data and the links returned are free, so the
+  jobs show where the reader reads and when it answers, not what it answers.
+  The top-level spy tests compare the data with the reference model.
+* The flags of ``SPY_STATUS`` and the chain places of the reader.
+* The wait budget of the whole block. The arbiter bound counts only cycles
+  in which the spy's bank is not blocked, and the reader bound holds for
+  any grants. That link and cell writes leave the spy enough free cycles
+  within 1,024 is not proved.
+
+Spy read checks in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/top_checks.f`` binds both checkers into every top-level test.
+``smoke``, ``spy_id``, ``spy_busy_outputs``, ``spy_reset``, ``spy_meet`` and
+``spy_not_frozen`` passed with them and no assertion fired (seeds 11, 401,
+405, 409, 411 and 412, with the arguments of ``dv/tb/tests.list``).
+
 Simulation
 ----------
 
@@ -1281,8 +1534,8 @@ concurrent assertions under the simulator:
    * - ``timeout``
      - close commit
    * - ``tb``
-     - block properties, header ID window and the monitoring copy checkers
-       (``dv/formal/top_checks.f``)
+     - block properties, header ID window, the monitoring copy checkers and
+       the spy read checkers (``dv/formal/top_checks.f``)
 
 The row placement check of a bank grows with the square of the bank size, so
 it runs only where a bank holds 16 rows or fewer. The other bank checks run at

@@ -15,3 +15,7 @@ dv/formal/evb_sched_monitor_check.sv
 dv/formal/evb_sched_monitor_bind.sv
 dv/formal/evb_hold_cells_check.sv
 dv/formal/evb_hold_cells_bind.sv
+dv/formal/evb_read_arb_check.sv
+dv/formal/evb_read_arb_bind.sv
+dv/formal/evb_spy_check.sv
+dv/formal/evb_spy_bind.sv

@@ -1,0 +1,30 @@
+// Bind the spy reader checks
+
+bind evb_spy evb_spy_check u_spy_check (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .freeze_valid_i     (freeze_valid_i),
+    .freeze_i           (freeze_i),
+    .frozen_i           (frozen_i),
+    .req_valid_i        (req_valid_i),
+    .req_i              (req_i),
+    .rsp_valid_o        (rsp_valid_o),
+    .rsp_o              (rsp_o),
+    .desc_rd_valid_o    (desc_rd_valid_o),
+    .desc_rd_port_o     (desc_rd_port_o),
+    .desc_rd_handle_o   (desc_rd_handle_o),
+    .desc_rd_ready_i    (desc_rd_ready_i),
+    .desc_return_valid_i(desc_return_valid_i),
+    .desc_return_i      (desc_return_i),
+    .rd_valid_o         (rd_valid_o),
+    .rd_o               (rd_o),
+    .rd_ready_i         (rd_ready_i),
+    .rd_link_valid_i    (rd_link_valid_i),
+    .rd_return_valid_i  (rd_return_valid_i),
+    .state_i            (state_q),
+    .timer_i            (timer_q),
+    .desc_valid_i       (desc_valid_q),
+    .desc_port_i        (desc_port_q),
+    .desc_i             (desc_q),
+    .in_range_i         (in_range_q)
+);
