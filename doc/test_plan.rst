@@ -942,6 +942,13 @@ together with each change of ``FROZEN``.
        further ``RELEASE``, and a release written in or after it must end
        the freeze. At least one write must fall in the cycle just before
        ``FROZEN`` reads set.
+   * - A freeze with the reset configuration, where half the buffer is
+       reserved and the shared pool holds four of the largest events
+     - ``tb/spy_reset_config``
+     - With no configuration written, the spy is armed on class 0 and eight
+       events of class 0 are sent. One of them must freeze and read back
+       against the model. Misses before it are allowed, because the open
+       events hold shared cells.
 
 At the reduced build the long fragment of ``tb/spy_busy_outputs`` is 4 KiB
 (64 cells) and the deep jump goes to cell 59, because a charge of 256 cells

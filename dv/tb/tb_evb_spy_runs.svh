@@ -15,3 +15,4 @@
 `TB_TEST(spy_copy_meet, test_spy_copy_meet())
 `TB_TEST(spy_release_both, test_spy_release_both())
 `TB_TEST(spy_release_freeze, test_spy_release_freeze())
+`TB_TEST(spy_reset_config, test_spy_reset_config())

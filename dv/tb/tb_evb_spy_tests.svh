@@ -2342,3 +2342,23 @@ task automatic test_spy_release_freeze();
   err_poll_enable = 1'b1;
   spy_finish();
 endtask
+
+// Freeze with the reset configuration, where every class is lossless and half
+// the buffer is reserved, so the shared pool holds four of the largest events
+task automatic test_spy_reset_config();
+  localparam int Events = 8;
+  bit [31:0] base;
+  note("reset configuration, spy armed on class 0");
+  cfg_write(AddrIrqEnable, 32'h1 << IrqSpyFrozen);
+  spy_class_ports[0] = AllPorts;
+  spy_max_event[0] = int'(FragMaxCellsReset) * $countones(AllPorts);
+  base = 32'd100;
+  spy_arm(1, 32'd0);
+  for (int e = 0; e < Events; e++) begin
+    plan_event(base + 32'(e), 0, AllPorts, 0, int'(SpyShare * CellWords), random_bcid());
+  end
+  spy_round(1, 32'd0, 1'b1, 1'b1);
+
+  // Misses before the freeze are allowed, because open events hold shared cells
+  spy_finish(-1);
+endtask
