@@ -462,8 +462,7 @@ cells with the keep bit, a release walk after the last reader, and holder
 charges capped by ``MON_CELLS`` and ``SPY_CELLS``. The plan of the held
 events was reviewed first (the first six rows). The specification of the
 monitoring copies was then reviewed by a reader who had only the requirements
-and the changed text (the other rows). The spy path is not built yet, so the
-row on its match point has no test.
+and the changed text (the other rows).
 
 .. list-table::
    :header-rows: 1
@@ -496,7 +495,7 @@ row on its match point has no test.
        stays armed for 2^32 IDs.
      - Medium
      - The spy matches at the primary's dispatch, before its first read.
-     - None. The spy path is not built (listed in the known issues).
+     - ``tb/spy_queued``
    * - A keep read credits the class while its cell stays allocated, so the
        cell totals of release 1.0 count a held cell twice on the first read
        of any held event.
@@ -521,7 +520,7 @@ row on its match point has no test.
      - The primary credits the descriptor's whole cell count, and the cells
        the release walk cannot reach are counted as leaked until the leak
        sweep at the next drain.
-     - ``tb/mon_link_error``, ``sched/sched_mon_hold``
+     - ``tb/mon_link_error``, ``tb/spy_link_error``, ``sched/sched_mon_hold``
    * - A charge taken from the free shared cells lowers what an enabled
        lossless class can reserve below ``XOFF_CELLS`` + ``HEADROOM_CELLS``
        without BUSY rising in time, so accepts already in flight find no
@@ -580,3 +579,77 @@ row on its match point has no test.
        A copy is compared with its primary instead.
      - ``tb/mon_prescale`` (the block checks' ``FragmentSentOnce`` and
        ``IdOrderPerDest``)
+
+Review of the spy path
+----------------------
+
+The specification and design description of the spy were reviewed before
+its RTL was written, by a reader who had only the requirements and the
+changed text. The model of held events (see *Brandenburg-EVB protocol
+models*, section Held event model) was extended with the spy at the same
+time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One register held the frozen handle and the spy's charge returned at
+       the walk of that handle. Event A freezes, is released while its
+       destination is stalled, and event B freezes after a new arming. A's
+       walk then finds B in the register and returns no charge, so
+       ``SPY_CHARGED`` keeps one charge for good.
+     - High
+     - The spy's charge is owed per handle, beside the monitor's holder
+       flag, and returns with the walk of its own handle. Both counters are
+       cleared by the reinit at a drain.
+     - ``tb/spy_refreeze``, the held-event model
+   * - The spy's fit kept two of the largest class maximum events aside for
+       copies in the same cycle. With the reset configuration the shared pool
+       holds four such events, the copy rule keeps two for opens, and every
+       match was a miss even with monitoring off.
+     - High
+     - The spy's fit takes out only the charges of the copies being decided
+       in that cycle, which the monitor registers a cycle ahead.
+     - ``tb/spy_reset_config``, ``sched/sched_spy_miss``
+   * - The text did not say how the spy's charge enters admission. Counted
+       nowhere, a frozen event's cells would be free for admission, and an
+       admitted lossless event could stall for space.
+     - Medium
+     - ``SPY_CHARGED`` joins the shared use with ``MON_CHARGED``, closes the
+       pool path of admission for the same four cycles as a copy's charge,
+       and enters the debit window of the headroom term.
+     - ``admit/admit_spy``, ``HeldCellsCovered`` in every top-level test
+   * - A ``RELEASE`` write, or a spy read, in the cycle of a freeze had two
+       readings. If the registers and the hold settled it differently, the
+       hold kept an event that ``FROZEN`` did not show, and no later release
+       could free it.
+     - Medium
+     - ``FROZEN`` is one flag, in the hold, which the registers and the spy
+       reader follow. Both requests are judged on ``FROZEN`` as a read of
+       ``SPY_STATUS`` in their place would show it, so until it reads set
+       the release is ignored and the read ends with an error.
+     - ``tb/spy_release_freeze``, ``sched/sched_spy_pulses``,
+       ``spy/spy_random``
+   * - The wait-limit budget did not say whether the guard keeps its
+       priority over a blocked bank, so 64 reads could each lose 5 cycles and
+       a working block could reach the limit.
+     - Target
+     - The guard stays raised until the spy is granted, and the budget
+       names the cycles left for blocked banks.
+     - ``buffer/buffer_spy``, ``formal/read_arb_spy``,
+       ``tb/spy_busy_outputs``
+   * - The text left open whether every ``SPY_CTRL`` write stores ``MODE``.
+       A release written as 0x4 would then re-aim an armed spy at event ID 1.
+     - Low
+     - Only a write with ``ARM`` set stores ``MODE``.
+     - ``csr/csr_spy``
+   * - The spy's room is zero for 16 cycles after a load that changes the
+       BUSY levels, and the specification did not say so, so a test could
+       expect a freeze that is a miss.
+     - Low
+     - The specification states it, for copies as well.
+     - Stated only. No test depends on the window.
