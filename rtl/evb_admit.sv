@@ -7,7 +7,7 @@ module evb_admit
 (
     input logic clk_i,
     input logic rst_ni,
-    // The unit reads only the class settings, BUSY levels and monitoring cap
+    // The unit reads only the class settings, BUSY levels and charge caps
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -101,6 +101,7 @@ module evb_admit
   acct_t                                          reserved_pair_q       [2];
   acct_t                                          shared_pool_q;
   acct_t                                          cap_q;
+  acct_t                                          spy_cap_q;
   acct_t                                          event_pair_max_q      [2];
   acct_t                                          two_events_q;
   logic                                           cfg_valid_q;
@@ -161,7 +162,7 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 pending_class_q;
   acct_t       [  NumClasses-1:0]                 pending_class_plus_q;
 
-  // Monitoring accounts
+  // Charge accounts of both holders
   acct_t                                          charged;
   acct_t                                          leaked;
   logic                                           charge_blackout;
@@ -197,6 +198,7 @@ module evb_admit
       reserved_pair_q       <= '{default: '0};
       shared_pool_q         <= '0;
       cap_q                 <= '0;
+      spy_cap_q             <= '0;
       event_pair_max_q      <= '{default: '0};
       two_events_q          <= '0;
       cfg_valid_q           <= 1'b0;
@@ -215,6 +217,7 @@ module evb_admit
       reserved_pair_q[1] <= reserved_q[2] + reserved_q[3];
       shared_pool_q <= acct_t'(NumCells) - reserved_pair_q[0] - reserved_pair_q[1];
       cap_q <= acct_t'(cfg_i.mon_cells);
+      spy_cap_q <= acct_t'(cfg_i.spy_cells);
       event_pair_max_q[0] <= (event_cells_q[0] > event_cells_q[1]) ? event_cells_q[0] :
           event_cells_q[1];
       event_pair_max_q[1] <= (event_cells_q[2] > event_cells_q[3]) ? event_cells_q[2] :
@@ -227,7 +230,8 @@ module evb_admit
 
   // Keep admission off until a new configuration has passed the pipeline
   always_comb begin
-    cfg_changed = (cfg_valid_q != !cfg_i.invalid) || (cap_q != acct_t'(cfg_i.mon_cells));
+    cfg_changed = (cfg_valid_q != !cfg_i.invalid) || (cap_q != acct_t'(cfg_i.mon_cells)) ||
+        (spy_cap_q != acct_t'(cfg_i.spy_cells));
     for (int c = 0; c < NumClasses; c++) begin
       if ((reserved_q[c] != acct_t'(cfg_i.cls[c].effective_reserved)) ||
           (event_cells_q[c] != acct_t'(cfg_i.cls[c].max_event_cells)) ||
@@ -381,8 +385,9 @@ module evb_admit
   end
 
   // Stage 2: shared use now and after one more event, and pair sums
-  // The monitoring charges join the first pair and the leaked cells the
-  // second, so from stage 3 on the free shared cells are net of both.
+  // The charges of the monitor and the spy join the first pair and the
+  // leaked cells the second, so from stage 3 on the free shared cells are net
+  // of all of them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared2_q       <= '0;
@@ -452,8 +457,9 @@ module evb_admit
           below_threshold4_q[c] <= shared_after3_q[c] <
               scale(free_shared3_q, 1'b0, alpha_shift_q[c]);
         end
-        threshold_room4_q[c] <= scale(free_shared3_q, alpha_right_q[c], alpha_shift_q[c]) -
-            shared3_q[c];
+        threshold_room4_q[c] <= scale(
+            free_shared3_q, alpha_right_q[c], alpha_shift_q[c]
+        ) - shared3_q[c];
       end
       slack4_q        <= slack3_q;
       reserve_left4_q <= reserve_left3_q;
@@ -502,9 +508,9 @@ module evb_admit
 
   // Admit when the event fits the reserve, or the pool and the threshold,
   // after every hold in flight, the hold of this cycle, and the open the
-  // table may be deciding in this cycle. While a monitoring charge is on its
-  // way to stage 4 the pool path is closed, which keeps its unknown size out
-  // of this compare. The table registers its hold, so
+  // table may be deciding in this cycle. While a charge of the monitor or the
+  // spy is on its way to stage 4 the pool path is closed, which keeps its
+  // unknown size out of this compare. The table registers its hold, so
   // that open can be of any class whose flag is up now, and it is charged
   // to the reserve of its own class and to the pool at the largest such
   // event. The threshold itself is taken from stage 4 without the holds in
@@ -583,7 +589,7 @@ module evb_admit
     end
   end
 
-  // Charge and leak accounts and the room for charges
+  // Charge and leak accounts and the rooms for charges
   evb_admit_room #(
       .AcctW(AcctW)
   ) u_room (
@@ -595,6 +601,7 @@ module evb_admit
       .cfg_changed_i     (cfg_changed),
       .settling_i        (settle_q != '0),
       .cap_i             (cap_q),
+      .spy_cap_i         (spy_cap_q),
       .pool_free_i       (pool_less4_q),
       .pending_holds_i   (pending_all_q),
       .hold_cells_i      (hold_cells_now),
@@ -603,18 +610,24 @@ module evb_admit
       .mon_charge_cells_i(mon_charge_cells_i),
       .mon_return_valid_i(mon_return_valid_i),
       .mon_return_cells_i(mon_return_cells_i),
-      .mon_leak_cells_i  (mon_leak_cells_i),
+      .spy_charge_valid_i(spy_charge_valid_i),
+      .spy_charge_cells_i(spy_charge_cells_i),
+      .spy_return_valid_i(spy_return_valid_i),
+      .spy_return_cells_i(spy_return_cells_i),
+      .hold_leak_cells_i (hold_leak_cells_i),
       .charged_o         (charged),
       .leaked_o          (leaked),
+      .mon_charged_o     (mon_charged_o),
+      .spy_charged_o     (spy_charged_o),
       .blackout_o        (charge_blackout),
       .blackout_end_o    (charge_blackout_end),
-      .mon_room_o        (mon_room_o)
+      .mon_room_o        (mon_room_o),
+      .spy_room_o        (spy_room_o)
   );
 
   assign admit_ok_o      = admit_ok_q;
   assign release_count_o = release_count_q;
   assign reservable_o    = reservable_q;
-  assign mon_charged_o   = cell_count_t'(charged);
 
 `ifndef SYNTHESIS
   // The table decides an open on the flags of one cycle and holds in the next
@@ -641,24 +654,24 @@ module evb_admit
   // Charges leave the count as soon as a release walk ends, which can be a
   // few cycles before the allocator counts the last of its frees
   localparam int unsigned ChargeLag = 6;
-  acct_t monitor_total;
-  acct_t [ChargeLag-1:0] monitor_delay_q;
-  acct_t monitor_covering;
-  assign monitor_total = charged + leaked;
+  acct_t account_total;
+  acct_t [ChargeLag-1:0] account_delay_q;
+  acct_t account_covering;
+  assign account_total = charged + leaked;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      monitor_delay_q <= '0;
+      account_delay_q <= '0;
     end else begin
-      monitor_delay_q <= {monitor_delay_q[ChargeLag-2:0], monitor_total};
+      account_delay_q <= {account_delay_q[ChargeLag-2:0], account_total};
     end
   end
   logic allocated_covered;
   always_comb begin
-    monitor_covering = monitor_total;
+    account_covering = account_total;
     for (int i = 0; i < ChargeLag; i++) begin
-      if (monitor_delay_q[i] > monitor_covering) monitor_covering = monitor_delay_q[i];
+      if (account_delay_q[i] > account_covering) account_covering = account_delay_q[i];
     end
-    allocated_covered = acct_t'(allocated_cells_i) <= ledger_total + monitor_covering;
+    allocated_covered = acct_t'(allocated_cells_i) <= ledger_total + account_covering;
   end
 
   logic [NumClasses-1:0] used_negative;
@@ -683,7 +696,7 @@ module evb_admit
   `EVB_ASSERT(HoldOnlyWhenAdmitted, hold_valid_i |-> admit_ok_last_q[hold_cls_i])
   `EVB_ASSERT(PendingMatchesHistory, pending_all_q == history_total)
   `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, release_count_o, reservable_o, mon_room_o,
-                                   mon_charged_o})
+                                   mon_charged_o, spy_room_o, spy_charged_o})
 
   // Check the blackout
   `EVB_COVER(AdmitAfterBlackout, charge_blackout_end && (admit_ok_d != '0))

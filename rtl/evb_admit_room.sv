@@ -1,4 +1,4 @@
-// Monitoring charge room
+// Charge accounts and rooms
 
 `include "evb_assert.svh"
 
@@ -9,7 +9,7 @@ module evb_admit_room
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // The room reads only the BUSY levels and the class kinds
+    // The rooms read only the BUSY levels and the class kinds
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,6 +20,7 @@ module evb_admit_room
 
     // Admission state
     input logic signed [     AcctW-1:0] cap_i,
+    input logic signed [     AcctW-1:0] spy_cap_i,
     input logic signed [     AcctW-1:0] pool_free_i,
     input logic signed [     AcctW-1:0] pending_holds_i,
     input logic signed [     AcctW-1:0] hold_cells_i,
@@ -30,18 +31,27 @@ module evb_admit_room
     input cell_count_t [NumCommitSlots-1:0] mon_charge_cells_i,
     input logic                             mon_return_valid_i,
     input cell_count_t                      mon_return_cells_i,
-    input cell_count_t                      mon_leak_cells_i,
+    input logic                             spy_charge_valid_i,
+    input cell_count_t                      spy_charge_cells_i,
+    input logic                             spy_return_valid_i,
+    input cell_count_t                      spy_return_cells_i,
+    input cell_count_t                      hold_leak_cells_i,
 
-    // Accounts and room
+    // Accounts and rooms
     output logic signed [AcctW-1:0] charged_o,
     output logic signed [AcctW-1:0] leaked_o,
+    output cell_count_t             mon_charged_o,
+    output cell_count_t             spy_charged_o,
     output logic                    blackout_o,
     output logic                    blackout_end_o,
-    output cell_count_t             mon_room_o
+    output cell_count_t             mon_room_o,
+    output cell_count_t             spy_room_o
 );
 
   localparam int unsigned ChargeWindow = 3;
-  localparam int unsigned NumChargeSets = 1 << NumCommitSlots;
+  localparam int unsigned NumMonSets = 1 << NumCommitSlots;
+  localparam int unsigned SpySlot = NumCommitSlots;
+  localparam int unsigned NumChargeSets = 2 * NumMonSets;
   localparam int unsigned DebitWindow = 9;
   localparam int unsigned RoomSettle = 16;
   localparam int unsigned RoomSettleW = $clog2(RoomSettle + 1);
@@ -52,14 +62,26 @@ module evb_admit_room
   typedef logic [ShiftW-1:0] shift_t;
 
   // Charge and leak accounts
+  logic        [        SpySlot:0] charge_valid;
+  logic                            charge_any;
+  acct_t       [   NumMonSets-1:0] mon_option;
   acct_t       [NumChargeSets-1:0] charge_option;
   acct_t       [NumChargeSets-1:0] room_option;
+  acct_t       [NumChargeSets-1:0] spy_room_option;
   acct_t                           room_less_holds;
+  acct_t                           spy_room_less_holds;
+  acct_t                           mon_charge_now;
+  acct_t                           spy_charge_now;
   acct_t                           charge_now;
+  acct_t                           mon_return_now;
+  acct_t                           spy_return_now;
   acct_t                           return_now;
+  logic                            return_any;
   acct_t                           leak_now;
   acct_t                           charged_q;
   acct_t                           leaked_q;
+  acct_t                           mon_charged_q;
+  acct_t                           spy_charged_q;
   logic        [ ChargeWindow-1:0] charge_seen_q;
   acct_t       [ ChargeWindow-1:0] charge_history_q;
   acct_t                           pending_charge_q;
@@ -93,34 +115,55 @@ module evb_admit_room
   acct_t       [  DebitWindow-1:0] debit_history_q;
   acct_t                           pending_debit_q;
 
-  // Room
+  // Rooms
   acct_t                           step_cells_q;
   acct_t                           recent_cells_q;
   acct_t                           cap_room_q;
+  acct_t                           spy_cap_room_q;
   acct_t                           pool_room_q;
   acct_t                           room_base_q;
+  acct_t                           spy_room_base_q;
+  logic                            room_closed;
   acct_t                           room_d;
   acct_t                           room_q;
+  acct_t                           spy_room_d;
+  acct_t                           spy_room_q;
 
-  // Sum the charges of this cycle and take the return and its leak
-  // The charge cells arrive ahead of their valid bits, which the monitor
-  // decides on the room of this cycle. So the sum of each set of valid bits is
-  // built first and the valid bits select one, here and in the room below.
+  // Sum the charges of this cycle and take the returns and their leak
+  // The charge cells arrive ahead of their valid bits, which the monitor and
+  // the spy decide on the rooms of this cycle. So the sum of each set of valid
+  // bits is built first and the valid bits select one, here and in the rooms
+  // below. The spy's bit is the top bit of a set.
+  assign charge_valid = {spy_charge_valid_i, mon_charge_valid_i};
+  assign charge_any   = (charge_valid != '0);
+  assign return_any   = mon_return_valid_i || spy_return_valid_i;
+
   always_comb begin
-    for (int unsigned v = 0; v < NumChargeSets; v++) begin
-      charge_option[v] = '0;
+    for (int unsigned v = 0; v < NumMonSets; v++) begin
+      mon_option[v] = '0;
       for (int s = 0; s < NumCommitSlots; s++) begin
         if (v[s]) begin
-          charge_option[v] = charge_option[v] + acct_t'(mon_charge_cells_i[s]);
+          mon_option[v] = mon_option[v] + acct_t'(mon_charge_cells_i[s]);
         end
       end
     end
-    charge_now = charge_option[mon_charge_valid_i];
-    return_now = mon_return_valid_i ? acct_t'(mon_return_cells_i) : '0;
-    leak_now   = mon_return_valid_i ? acct_t'(mon_leak_cells_i) : '0;
+    for (int unsigned v = 0; v < NumChargeSets; v++) begin
+      charge_option[v] = mon_option[v%NumMonSets];
+      if (v[SpySlot]) begin
+        charge_option[v] = charge_option[v] + acct_t'(spy_charge_cells_i);
+      end
+    end
+    mon_charge_now = mon_option[mon_charge_valid_i];
+    spy_charge_now = spy_charge_valid_i ? acct_t'(spy_charge_cells_i) : '0;
+    charge_now     = charge_option[charge_valid];
+    mon_return_now = mon_return_valid_i ? acct_t'(mon_return_cells_i) : '0;
+    spy_return_now = spy_return_valid_i ? acct_t'(spy_return_cells_i) : '0;
+    return_now     = mon_return_now + spy_return_now;
+    leak_now       = return_any ? acct_t'(hold_leak_cells_i) : '0;
   end
 
   // Count the charged and the leaked cells
+  // The charge count is the total of both holders, which admission takes.
   // The leaked cells stay out of the shared pool until the sweep at the next
   // drain, which is the reinit that clears them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,10 +179,24 @@ module evb_admit_room
     end
   end
 
+  // Count the charges of each holder against its cap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_charged_q <= '0;
+      spy_charged_q <= '0;
+    end else if (reinit_i) begin
+      mon_charged_q <= '0;
+      spy_charged_q <= '0;
+    end else begin
+      mon_charged_q <= mon_charged_q + mon_charge_now - mon_return_now;
+      spy_charged_q <= spy_charged_q + spy_charge_now - spy_return_now;
+    end
+  end
+
   // Track the charges that stage 4 does not see yet
   // Stage 4 takes the charge count three cycles after it moves, so the last
   // three charges and the one of this cycle are in flight.
-  assign blackout = (mon_charge_valid_i != '0) || (charge_seen_q != '0);
+  assign blackout = charge_any || (charge_seen_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,7 +205,7 @@ module evb_admit_room
       pending_charge_q <= '0;
       blackout_q       <= 1'b0;
     end else begin
-      charge_seen_q    <= {charge_seen_q[ChargeWindow-2:0], mon_charge_valid_i != '0};
+      charge_seen_q    <= {charge_seen_q[ChargeWindow-2:0], charge_any};
       charge_history_q <= {charge_history_q[ChargeWindow-2:0], charge_now};
       pending_charge_q <= pending_charge_q + charge_now - charge_history_q[ChargeWindow-1];
       blackout_q       <= blackout;
@@ -296,30 +353,37 @@ module evb_admit_room
     end
   end
 
-  // Room for charges, first the cap and the pool apart
-  // Both terms start from the state of two cycles back. The pool term already
-  // sets aside two of the largest events, for the open that holds in the next
-  // cycle and the open the table may decide then.
+  // Rooms for charges, first the caps and the pool apart
+  // Every term starts from the state of two cycles back. The pool term
+  // already sets aside two of the largest events, for the open that holds in
+  // the next cycle and the open the table may decide then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_room_q  <= '0;
-      pool_room_q <= '0;
+      cap_room_q     <= '0;
+      spy_cap_room_q <= '0;
+      pool_room_q    <= '0;
     end else begin
-      cap_room_q  <= cap_i - charged_q;
-      pool_room_q <= pool_free_i - pending_holds_i - pending_charge_q;
+      cap_room_q     <= cap_i - mon_charged_q;
+      spy_cap_room_q <= spy_cap_i - spy_charged_q;
+      pool_room_q    <= pool_free_i - pending_holds_i - pending_charge_q;
     end
   end
 
-  // Take the smallest term
+  // Take the smallest term of each room
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_base_q <= '0;
+      room_base_q     <= '0;
+      spy_room_base_q <= '0;
     end else begin
       logic cap_below_pool;
       logic cap_below_headroom;
+      logic spy_below_pool;
+      logic spy_below_headroom;
       logic pool_below_headroom;
       cap_below_pool      = cap_room_q <= pool_room_q;
       cap_below_headroom  = cap_room_q <= headroom_room_q;
+      spy_below_pool      = spy_cap_room_q <= pool_room_q;
+      spy_below_headroom  = spy_cap_room_q <= headroom_room_q;
       pool_below_headroom = pool_room_q <= headroom_room_q;
       if (pool_room_q[AcctW-1] || headroom_room_q[AcctW-1]) begin
         room_base_q <= '0;
@@ -330,50 +394,82 @@ module evb_admit_room
       end else begin
         room_base_q <= headroom_room_q;
       end
+      if (pool_room_q[AcctW-1] || headroom_room_q[AcctW-1]) begin
+        spy_room_base_q <= '0;
+      end else if (spy_below_pool && spy_below_headroom) begin
+        spy_room_base_q <= spy_cap_room_q;
+      end else if (!spy_below_pool && pool_below_headroom) begin
+        spy_room_base_q <= pool_room_q;
+      end else begin
+        spy_room_base_q <= headroom_room_q;
+      end
     end
   end
 
-  // Take out what moved since and register the room
-  // The room closes in the cycle in which cause 0 rises, so no charge is
+  // Take out what moved since and register the rooms
+  // Each room takes out every charge of this cycle, of either holder, so
+  // neither room of the next cycle counts cells that the other holder took.
+  // The rooms close in the cycle in which cause 0 rises, so no charge is
   // raised while it is asserted.
+  assign room_closed = !cfg_valid_i || cfg_changed_i || settling_i || (room_settle_q != '0) ||
+      reinit_i || space_busy_d;
+
   always_comb begin
-    room_less_holds = room_base_q - recent_cells_q - (hold_cells_i <<< 1);
+    room_less_holds     = room_base_q - recent_cells_q - (hold_cells_i <<< 1);
+    spy_room_less_holds = spy_room_base_q - recent_cells_q - (hold_cells_i <<< 1);
     for (int unsigned v = 0; v < NumChargeSets; v++) begin
-      room_option[v] = room_less_holds - charge_option[v];
+      room_option[v]     = room_less_holds - charge_option[v];
+      spy_room_option[v] = spy_room_less_holds - charge_option[v];
     end
-    room_d = room_option[mon_charge_valid_i];
-    if (room_d[AcctW-1] || !cfg_valid_i || cfg_changed_i || settling_i ||
-        (room_settle_q != '0) || reinit_i || space_busy_d) begin
+    room_d     = room_option[charge_valid];
+    spy_room_d = spy_room_option[charge_valid];
+    if (room_d[AcctW-1] || room_closed) begin
       room_d = '0;
+    end
+    if (spy_room_d[AcctW-1] || room_closed) begin
+      spy_room_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_q <= '0;
+      room_q     <= '0;
+      spy_room_q <= '0;
     end else begin
-      room_q <= room_d;
+      room_q     <= room_d;
+      spy_room_q <= spy_room_d;
     end
   end
 
   assign charged_o      = charged_q;
   assign leaked_o       = leaked_q;
+  assign mon_charged_o  = cell_count_t'(mon_charged_q);
+  assign spy_charged_o  = cell_count_t'(spy_charged_q);
   assign blackout_o     = blackout;
   assign blackout_end_o = blackout_q && !blackout;
   assign mon_room_o     = cell_count_t'(room_q);
+  assign spy_room_o     = cell_count_t'(spy_room_q);
 
-  // Check the accounts and the room
-  `EVB_ASSERT(ChargedNeverNegative, !charged_q[AcctW-1])
+  // Check the accounts and the rooms
+  `EVB_ASSERT(ChargedNeverNegative,
+              !charged_q[AcctW-1] && !mon_charged_q[AcctW-1] && !spy_charged_q[AcctW-1])
+  `EVB_ASSERT(ChargedIsBothAccounts, charged_q == mon_charged_q + spy_charged_q)
   `EVB_ASSERT(LeakedWithinBuffer, !leaked_q[AcctW-1] && (leaked_q <= acct_t'(NumCells)))
-  `EVB_ASSERT(ChargesWithinCap, cfg_valid_i && !settling_i |-> charged_q <= cap_i)
-  `EVB_ASSERT(RoomWithinCap, (room_q != '0) |-> room_q <= cap_i - charged_q)
-  `EVB_ASSERT(ChargesWithinRoom, charge_now <= room_q)
-  `EVB_ASSERT(ReturnWithinCharges, return_now <= charged_q + charge_now)
-  `EVB_ASSERT(LeakOnlyWithReturn, !mon_return_valid_i |-> (mon_leak_cells_i == '0))
-  `EVB_ASSERT(LeakWithinReturn, mon_return_valid_i |-> (mon_leak_cells_i <= mon_return_cells_i))
-  `EVB_ASSERT(NoRoomWhileSpaceBusy, space_busy_q |-> (room_q == '0))
-  `EVB_ASSERT_KNOWN(ChargesKnown, {mon_charge_valid_i, mon_return_valid_i})
-  `EVB_ASSERT_KNOWN(RoomKnown, {mon_room_o, charged_o, leaked_o, blackout_o})
+  `EVB_ASSERT(ChargesWithinCap, cfg_valid_i && !settling_i |-> mon_charged_q <= cap_i)
+  `EVB_ASSERT(SpyChargesWithinCap, cfg_valid_i && !settling_i |-> spy_charged_q <= spy_cap_i)
+  `EVB_ASSERT(RoomWithinCap, (room_q != '0) |-> room_q <= cap_i - mon_charged_q)
+  `EVB_ASSERT(SpyRoomWithinCap, (spy_room_q != '0) |-> spy_room_q <= spy_cap_i - spy_charged_q)
+  `EVB_ASSERT(ChargesWithinRoom, mon_charge_now <= room_q)
+  `EVB_ASSERT(SpyChargeWithinRoom, spy_charge_valid_i |-> charge_now <= spy_room_q)
+  `EVB_ASSERT(ReturnWithinCharges, mon_return_now <= mon_charged_q + mon_charge_now)
+  `EVB_ASSERT(SpyReturnWithinCharges, spy_return_now <= spy_charged_q + spy_charge_now)
+  `EVB_ASSERT(LeakOnlyWithReturn, !return_any |-> (hold_leak_cells_i == '0))
+  `EVB_ASSERT(LeakWithinReturn, return_any |-> (acct_t'(hold_leak_cells_i) <= return_now))
+  `EVB_ASSERT(NoRoomWhileSpaceBusy, space_busy_q |-> (room_q == '0) && (spy_room_q == '0))
+  `EVB_ASSERT_KNOWN(ChargesKnown, {mon_charge_valid_i, mon_return_valid_i, spy_charge_valid_i,
+                                   spy_return_valid_i})
+  `EVB_ASSERT_KNOWN(RoomKnown, {mon_room_o, spy_room_o, charged_o, leaked_o, mon_charged_o,
+                                spy_charged_o, blackout_o})
   `EVB_COVER(ChargeRoomCapped,
              (cap_room_q <= pool_room_q) && (cap_room_q <= headroom_room_q) && (room_q != '0))
   `EVB_COVER(ChargeRoomPoolBound,
@@ -381,11 +477,27 @@ module evb_admit_room
   `EVB_COVER(
       ChargeRoomHeadroomBound,
       any_watched_q && (headroom_room_q < cap_room_q) && (headroom_room_q < pool_room_q) && (room_q != '0))
+  `EVB_COVER(
+      SpyRoomCapped,
+      (spy_cap_room_q <= pool_room_q) && (spy_cap_room_q <= headroom_room_q) && (spy_room_q != '0))
+  `EVB_COVER(
+      SpyRoomPoolBound,
+      (pool_room_q < spy_cap_room_q) && (pool_room_q < headroom_room_q) && (spy_room_q != '0))
+  `EVB_COVER(
+      SpyRoomHeadroomBound,
+      any_watched_q && (headroom_room_q < spy_cap_room_q) && (headroom_room_q < pool_room_q) && (spy_room_q != '0))
   `EVB_COVER(RoomHeldBySpaceBusy, space_busy_q && any_watched_q && (class_low == '0))
   `EVB_COVER(TwoChargesInOneCycle, mon_charge_valid_i == '1)
-  `EVB_COVER(LeakWithReturn, mon_return_valid_i && (mon_leak_cells_i != '0))
+  `EVB_COVER(SpyAndCopyCharges, spy_charge_valid_i && (mon_charge_valid_i != '0))
+  `EVB_COVER(SpyAndTwoCopyCharges, charge_valid == '1)
+  `EVB_COVER(BothReturnsInOneCycle, mon_return_valid_i && spy_return_valid_i)
+  `EVB_COVER(LeakWithReturn, return_any && (hold_leak_cells_i != '0))
+  `EVB_COVER(LeakWithBothReturns,
+             mon_return_valid_i && spy_return_valid_i && (hold_leak_cells_i != '0))
   `EVB_ASSERT_INIT(EvenClasses, NumClasses == 2 * NumPairs)
   `EVB_ASSERT(RoomOptionTakesDebit,
-              room_option[mon_charge_valid_i] == room_base_q - recent_cells_q - debit_now)
+              room_option[charge_valid] == room_base_q - recent_cells_q - debit_now)
+  `EVB_ASSERT(SpyRoomOptionTakesDebit,
+              spy_room_option[charge_valid] == spy_room_base_q - recent_cells_q - debit_now)
 
 endmodule

@@ -31,7 +31,7 @@ module evb_admit_check
     input logic          [    NumDests-1:0] credit_valid_i,
     input class_credit_t [    NumDests-1:0] credit_i,
 
-    // Ledgers, the settled pipeline terms and the monitoring accounts
+    // Ledgers, the settled pipeline terms, the charges of both holders and the leaked cells
     input logic signed [NumClasses-1:0][AcctW-1:0] used_i,
     input logic signed [NumClasses-1:0][AcctW-1:0] reserve_left_i,
     input logic signed [AcctW-1:0]                 free_shared_i,

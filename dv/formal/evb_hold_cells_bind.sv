@@ -11,6 +11,7 @@ bind evb_top evb_hold_cells_check u_hold_cells_check (
     .leak_i        (leak),
     .credit_valid_i(credit_valid),
     .credit_i      (credit),
-    .charged_i     (mon_charged),
+    .mon_charged_i (mon_charged),
+    .spy_charged_i (spy_charged),
     .leaked_i      (u_admit.leaked)
 );

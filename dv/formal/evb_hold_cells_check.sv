@@ -18,10 +18,11 @@ module evb_hold_cells_check
     input cell_free_t [NumFreeSlots-1:0]               free_i,
     input logic                                        leak_i,
 
-    // Class credits of kept primaries and the monitoring accounts
+    // Class credits of kept primaries and the charge accounts of both holders
     input logic          [NumDests-1:0] credit_valid_i,
     input class_credit_t [NumDests-1:0] credit_i,
-    input cell_count_t                  charged_i,
+    input cell_count_t                  mon_charged_i,
+    input cell_count_t                  spy_charged_i,
     input logic signed   [   AcctW-1:0] leaked_i
 );
 
@@ -82,9 +83,10 @@ module evb_hold_cells_check
     end
   end
 
-  // Check that the charges cover the cells their classes gave up
+  // Check that the charges of the monitor and the spy cover the cells their classes gave up
   `EVB_PROVE(HeldCellsNotNegative, !held_q[AcctW+1])
-  `EVB_PROVE(HeldCellsCovered, held_q <= count_t'(charged_i) + count_t'(leaked_i))
+  `EVB_PROVE(HeldCellsCovered,
+             held_q <= count_t'(mon_charged_i) + count_t'(spy_charged_i) + count_t'(leaked_i))
 
   // Check that a release walk frees only cells read with the keep bit
   for (genvar f = 0; f < NumFreeSlots; f++) begin : gen_free

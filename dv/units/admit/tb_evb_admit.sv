@@ -25,10 +25,16 @@ module tb_evb_admit;
     longint opened;
   } event_t;
 
-  // One monitoring charge of the reference: its cells, and the cells it
+  // Holders of charges
+  localparam int HolderMonitor = 0;
+  localparam int HolderSpy = 1;
+  localparam int HolderAny = 2;
+
+  // One charge of the reference: its holder, its cells, and the cells it
   // covers that a primary has read with the keep bit and not yet freed
   typedef struct {
     bit active;
+    int holder;
     int cells;
     int held;
   } charge_t;
@@ -59,8 +65,14 @@ module tb_evb_admit;
   cell_count_t [NumCommitSlots-1:0] mon_charge_cells;
   logic mon_return_valid;
   cell_count_t mon_return_cells;
-  cell_count_t mon_leak_cells;
   cell_count_t mon_charged;
+  cell_count_t spy_room;
+  logic spy_charge_valid;
+  cell_count_t spy_charge_cells;
+  logic spy_return_valid;
+  cell_count_t spy_return_cells;
+  cell_count_t spy_charged;
+  cell_count_t hold_leak_cells;
   logic [NumDests-1:0] credit_valid;
   class_credit_t [NumDests-1:0] credit;
 
@@ -70,6 +82,7 @@ module tb_evb_admit;
   longint allocated_total;
   charge_t charges[MaxCharges];
   longint charged;
+  longint spy_charged_ref;
   longint leaked;
   bit charges_on;
   int charge_count;
@@ -80,6 +93,11 @@ module tb_evb_admit;
   int headroom_checks;
   int headroom_limited;
   int leak_count;
+  int spy_charge_count;
+  int spy_return_count;
+  int joint_charge_count;
+  int joint_return_count;
+  int spy_room_checks;
   int space_state;
   int errors;
   int safety_checks;
@@ -95,6 +113,7 @@ module tb_evb_admit;
   longint cycle;
   int seed;
   int hold_percent;
+  string test_name;
 
   evb_admit dut (
       .clk_i(clk),
@@ -120,8 +139,14 @@ module tb_evb_admit;
       .mon_charge_cells_i(mon_charge_cells),
       .mon_return_valid_i(mon_return_valid),
       .mon_return_cells_i(mon_return_cells),
-      .mon_leak_cells_i(mon_leak_cells),
       .mon_charged_o(mon_charged),
+      .spy_room_o(spy_room),
+      .spy_charge_valid_i(spy_charge_valid),
+      .spy_charge_cells_i(spy_charge_cells),
+      .spy_return_valid_i(spy_return_valid),
+      .spy_return_cells_i(spy_return_cells),
+      .spy_charged_o(spy_charged),
+      .hold_leak_cells_i(hold_leak_cells),
       .credit_valid_i(credit_valid),
       .credit_i(credit),
       .allocated_cells_i(allocated_cells),
@@ -156,10 +181,10 @@ module tb_evb_admit;
     return max0(used[c] - reserve_of(c));
   endfunction
 
-  // Charges and leaked cells are taken from the shared pool
+  // Charges of both holders and leaked cells are taken from the shared pool
   function automatic longint free_shared();
     longint pool;
-    pool = NumCells - charged - leaked;
+    pool = NumCells - charged - spy_charged_ref - leaked;
     for (int c = 0; c < NumClasses; c++) pool -= reserve_of(c) + shared_use(c);
     return pool;
   endfunction
@@ -276,6 +301,16 @@ module tb_evb_admit;
     return max0(room);
   endfunction
 
+  // The spy's room of a settled state: its own cap with the same pool and
+  // headroom terms
+  function automatic longint expected_spy_room();
+    longint room;
+    if (cfg.invalid || space_state != SpaceClear) return 0;
+    room = min2(longint'(cfg.spy_cells) - spy_charged_ref, free_shared() - 2 * largest_event());
+    room = min2(room, headroom_room());
+    return max0(room);
+  endfunction
+
   // Derive the loaded fields as the configuration load does
   task automatic derive_config();
     longint total;
@@ -292,7 +327,7 @@ module tb_evb_admit;
       end
       total += cfg.cls[c].effective_reserved;
     end
-    cfg.invalid = (total > NumCells) || (cfg.mon_cells > NumCells);
+    cfg.invalid = (total > NumCells) || (cfg.mon_cells > NumCells) || (cfg.spy_cells > NumCells);
     space_state = SpaceUnknown;
   endtask
 
@@ -301,6 +336,8 @@ module tb_evb_admit;
     longint others;
     cfg = '0;
     cfg.mon_cells =
+        cell_count_t'(($urandom_range(1) == 1) ? NumCells : $urandom_range(NumCells / 4));
+    cfg.spy_cells =
         cell_count_t'(($urandom_range(1) == 1) ? NumCells : $urandom_range(NumCells / 4));
     if ($urandom_range(2) != 0) begin
       cfg.xoff_cells = cell_count_t'($urandom_range(NumCells / 2));
@@ -351,7 +388,11 @@ module tb_evb_admit;
     mon_charge_cells = '0;
     mon_return_valid = 1'b0;
     mon_return_cells = '0;
-    mon_leak_cells = '0;
+    spy_charge_valid = 1'b0;
+    spy_charge_cells = '0;
+    spy_return_valid = 1'b0;
+    spy_return_cells = '0;
+    hold_leak_cells = '0;
     credit_valid = '0;
     credit = '0;
   endtask
@@ -362,6 +403,7 @@ module tb_evb_admit;
     for (int c = 0; c < NumClasses; c++) used[c] = 0;
     for (int r = 0; r < MaxCharges; r++) charges[r].active = 0;
     charged = 0;
+    spy_charged_ref = 0;
     leaked = 0;
     allocated_total = 0;
     allocated_cells = '0;
@@ -428,6 +470,20 @@ module tb_evb_admit;
       fail($sformatf(
            "room %0d above the cap %0d less the charges %0d", mon_room, cfg.mon_cells, charged));
     end
+    if (spy_charged_ref > longint'(cfg.spy_cells)) begin
+      fail($sformatf("spy charges %0d above the cap %0d", spy_charged_ref, cfg.spy_cells));
+    end
+    if (longint'(spy_charged) != spy_charged_ref) begin
+      fail($sformatf("SPY_CHARGED %0d, expected %0d", spy_charged, spy_charged_ref));
+    end
+    if (longint'(spy_room) > longint'(cfg.spy_cells) - spy_charged_ref) begin
+      fail($sformatf(
+           "spy room %0d above the cap %0d less the charges %0d",
+           spy_room,
+           cfg.spy_cells,
+           spy_charged_ref
+           ));
+    end
     check_headroom_bound();
   endtask
 
@@ -443,6 +499,9 @@ module tb_evb_admit;
     if (longint'(mon_room) > bound) begin
       fail($sformatf("room %0d above the headroom bound %0d", mon_room, bound));
     end
+    if (longint'(spy_room) > bound) begin
+      fail($sformatf("spy room %0d above the headroom bound %0d", spy_room, bound));
+    end
   endtask
 
   // Compare the settled room with the rule: never above the cap less the
@@ -453,28 +512,51 @@ module tb_evb_admit;
     longint high;
     longint low;
     longint headroom;
-    room_checks++;
+    longint free;
+    longint pool;
     update_space();
     headroom = headroom_room();
-    high = min2(longint'(cfg.mon_cells) - charged, free_shared());
-    low = min2(longint'(cfg.mon_cells) - charged, free_shared() - 2 * largest_event());
-    if (headroom < low) headroom_limited++;
-    high = min2(high, headroom);
-    low  = min2(low, headroom);
-    if (cfg.invalid || space_state == SpaceBusy) high = 0;
-    high = max0(high);
-    low  = min2(max0(low), high);
-    if (space_state == SpaceUnknown) low = 0;
-    if (longint'(mon_room) > high || longint'(mon_room) < low) begin
-      fail($sformatf(
-           "%s: room %0d, expected %0d to %0d (charged %0d, free shared %0d)",
-           where,
-           mon_room,
-           low,
-           high,
-           charged,
-           free_shared()
-           ));
+    free = free_shared();
+    pool = free - 2 * largest_event();
+
+    // Take the monitor's room, then the spy's with its own cap
+    for (int holder = HolderMonitor; holder <= HolderSpy; holder++) begin
+      longint cap_left;
+      longint room;
+      cap_left = (holder == HolderSpy) ? longint'(cfg.spy_cells) - spy_charged_ref :
+          longint'(cfg.mon_cells) - charged;
+      room = (holder == HolderSpy) ? longint'(spy_room) : longint'(mon_room);
+      if (holder == HolderSpy) spy_room_checks++;
+      else room_checks++;
+      high = min2(cap_left, free);
+      low  = min2(cap_left, pool);
+      if (holder == HolderMonitor && headroom < low) headroom_limited++;
+      high = min2(high, headroom);
+      low  = min2(low, headroom);
+      if (cfg.invalid || space_state == SpaceBusy) high = 0;
+      high = max0(high);
+      low  = min2(max0(low), high);
+      if (space_state == SpaceUnknown) low = 0;
+      if (room > high || room < low) begin
+        fail($sformatf(
+             "%s: %s %0d, expected %0d to %0d (cap less charges %0d, free shared %0d)",
+             where,
+             (holder == HolderSpy) ? "spy room" : "room",
+             room,
+             low,
+             high,
+             cap_left,
+             free
+             ));
+      end
+    end
+  endtask
+
+  // Spy room that the rule gives exactly
+  task automatic expect_spy_room(longint expected, string where);
+    spy_room_checks++;
+    if (longint'(spy_room) != expected) begin
+      fail($sformatf("%s: spy room %0d, expected %0d", where, spy_room, expected));
     end
   endtask
 
@@ -543,13 +625,14 @@ module tb_evb_admit;
     end
   endtask
 
-  function automatic int pick_charge(int kind);
+  function automatic int pick_charge(int kind, int holder = HolderAny);
     int start;
     start = $urandom_range(MaxCharges - 1);
     for (int i = 0; i < MaxCharges; i++) begin
       int r;
       r = (start + i) % MaxCharges;
       if (!charges[r].active) continue;
+      if (holder != HolderAny && charges[r].holder != holder) continue;
       case (kind)
         0: if (charges[r].held < charges[r].cells) return r;
         1: if (charges[r].held > 0) return r;
@@ -576,6 +659,7 @@ module tb_evb_admit;
       r = free_charge_slot();
       if (r < 0) return;
       charges[r].active = 1;
+      charges[r].holder = HolderMonitor;
       charges[r].cells  = int'(cells);
       charges[r].held   = 0;
       charged += cells;
@@ -585,20 +669,58 @@ module tb_evb_admit;
     end
   endtask
 
+  // Raise the spy's charge of this cycle
+  task automatic raise_spy_charge(longint cells);
+    int r;
+    if (cells <= 0) return;
+    r = free_charge_slot();
+    if (r < 0) return;
+    charges[r].active = 1;
+    charges[r].holder = HolderSpy;
+    charges[r].cells  = int'(cells);
+    charges[r].held   = 0;
+    spy_charged_ref += cells;
+    spy_charge_count++;
+    if (mon_charge_valid != '0) joint_charge_count++;
+    spy_charge_valid = 1'b1;
+    spy_charge_cells = cell_count_t'(cells);
+  endtask
+
+  // Cells of the monitor's charges driven in this cycle
+  function automatic longint mon_charges_now();
+    longint total;
+    total = 0;
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      if (mon_charge_valid[s]) total += longint'(mon_charge_cells[s]);
+    end
+    return total;
+  endfunction
+
   // Return one charge whole; the cells a release walk could not reach are
-  // leaked until the next reinit
+  // leaked until the next reinit. The monitor and the spy can each return one
+  // charge in a cycle, and the unreached cells of both arrive as one count.
   task automatic return_charge(int r, bit leave_unreached);
     int unreached;
     unreached = leave_unreached ? charges[r].held : 0;
     if (!leave_unreached && charges[r].held != 0) return;
-    mon_return_valid = 1'b1;
-    mon_return_cells = cell_count_t'(charges[r].cells);
-    mon_leak_cells   = cell_count_t'(unreached);
-    charged -= charges[r].cells;
+    if (charges[r].holder == HolderSpy) begin
+      if (spy_return_valid) return;
+      spy_return_valid = 1'b1;
+      spy_return_cells = cell_count_t'(charges[r].cells);
+      spy_charged_ref -= charges[r].cells;
+      spy_return_count++;
+    end else begin
+      if (mon_return_valid) return;
+      mon_return_valid = 1'b1;
+      mon_return_cells = cell_count_t'(charges[r].cells);
+      charged -= charges[r].cells;
+      return_count++;
+    end
+    if (mon_return_valid && spy_return_valid) joint_return_count++;
+    hold_leak_cells = hold_leak_cells + cell_count_t'(unreached);
     leaked += unreached;
     if (unreached != 0) leak_count++;
     charges[r].active = 0;
-    return_count++;
   endtask
 
   // Charges, keep credits, held frees and returns of one cycle
@@ -613,6 +735,16 @@ module tb_evb_admit;
           longint'($urandom_range(1, int'(mon_room)));
       if (total > 4 * largest_event() + 1) total = 4 * largest_event() + 1;
       raise_charges(total, total > 1 && $urandom_range(2) == 0);
+    end
+
+    // The spy's charge fits in its room less the copies' charges of the cycle
+    if ($urandom_range(99) < 8 && longint'(spy_room) > mon_charges_now()) begin
+      longint limit;
+      longint cells;
+      limit = longint'(spy_room) - mon_charges_now();
+      cells = ($urandom_range(1) == 1) ? limit : longint'($urandom_range(1, int'(limit)));
+      if (cells > 4 * largest_event() + 1) cells = 4 * largest_event() + 1;
+      raise_spy_charge(cells);
     end
 
     // Keep credits move read cells from their class to a charge
@@ -653,14 +785,17 @@ module tb_evb_admit;
       end
     end
 
-    // One return a cycle, now and then with cells left behind a broken chain
-    if ($urandom_range(99) < 12) begin
-      r = pick_charge(2);
-      if (r >= 0) begin
-        return_charge(r, 1'b0);
-      end else if ($urandom_range(99) < 10) begin
-        r = pick_charge(1);
-        if (r >= 0) return_charge(r, 1'b1);
+    // One return a cycle of each holder, now and then with cells left behind
+    // a broken chain
+    for (int holder = HolderMonitor; holder <= HolderSpy; holder++) begin
+      if ($urandom_range(99) < 12) begin
+        r = pick_charge(2, holder);
+        if (r >= 0) begin
+          return_charge(r, 1'b0);
+        end else if ($urandom_range(99) < 10) begin
+          r = pick_charge(1, holder);
+          if (r >= 0) return_charge(r, 1'b1);
+        end
       end
     end
   endtask
@@ -977,17 +1112,34 @@ module tb_evb_admit;
     derive_config();
   endtask
 
-  // Let every move settle, then compare the flags and the room
+  // Let every move settle, then compare the flags and the rooms
+  // The settled checks run in one process that serves every caller. Built
+  // inline at each of the many call sites, they made the compiled model
+  // several times larger and slower to build.
+  event  settle_start;
+  event  settle_end;
+  string settle_where;
+
   task automatic settle(string where);
-    $display("tb_evb_admit: %0t: settling %s", $time, where);
-    drive_idle();
-    repeat (QuietCycles) begin
-      step();
-      check_safety();
-    end
-    check_exact(where);
-    check_room(where);
+    settle_where = where;
+    ->settle_start;
+    @(settle_end);
   endtask
+
+  initial begin : settle_service
+    forever begin
+      @(settle_start);
+      $display("tb_evb_admit: %0t: settling %s", $time, settle_where);
+      drive_idle();
+      repeat (QuietCycles) begin
+        step();
+        check_safety();
+      end
+      check_exact(settle_where);
+      check_room(settle_where);
+      ->settle_end;
+    end
+  end
 
   // One cycle of charges alone, given per slot
   task automatic charge_cycle(longint first, longint second);
@@ -999,6 +1151,7 @@ module tb_evb_admit;
       if (cells <= 0) continue;
       r = free_charge_slot();
       charges[r].active = 1;
+      charges[r].holder = HolderMonitor;
       charges[r].cells = int'(cells);
       charges[r].held = 0;
       charged += cells;
@@ -1012,10 +1165,10 @@ module tb_evb_admit;
   endtask
 
   // Return the first charge of the given size
-  task automatic return_cycle(longint cells);
+  task automatic return_cycle(longint cells, int holder = HolderMonitor);
     drive_idle();
     for (int r = 0; r < MaxCharges; r++) begin
-      if (charges[r].active && charges[r].cells == cells) begin
+      if (charges[r].active && charges[r].holder == holder && charges[r].cells == cells) begin
         return_charge(r, 1'b0);
         break;
       end
@@ -1214,6 +1367,332 @@ module tb_evb_admit;
     settle("after the charge settled");
   endtask
 
+  // Small events of every class, with the caps of the monitor and the spy
+  task automatic spy_config(longint mon_cap, longint spy_cap);
+    monitor_config(mon_cap);
+    cfg.spy_cells = cell_count_t'(spy_cap);
+    derive_config();
+  endtask
+
+  // One cycle of charges of both holders, given per slot and for the spy, at
+  // a settled point. The rooms of the next cycle must take out every charge of
+  // this one, whichever holder raised it.
+  task automatic charge_both(longint first, longint second, longint spy, string where);
+    longint total;
+    longint room_before;
+    longint spy_before;
+    drive_idle();
+    for (int s = 0; s < NumCommitSlots; s++) begin
+      int r;
+      longint cells;
+      cells = (s == 0) ? first : second;
+      if (cells <= 0) continue;
+      r = free_charge_slot();
+      charges[r].active = 1;
+      charges[r].holder = HolderMonitor;
+      charges[r].cells = int'(cells);
+      charges[r].held = 0;
+      charged += cells;
+      charge_count++;
+      mon_charge_valid[s] = 1'b1;
+      mon_charge_cells[s] = cell_count_t'(cells);
+    end
+    raise_spy_charge(spy);
+    total = first + second + spy;
+    room_before = longint'(mon_room);
+    spy_before = longint'(spy_room);
+    if (first + second > room_before) fail($sformatf("%s: copies' charges beyond the room", where));
+    if (spy > 0 && total > spy_before) fail($sformatf("%s: spy charge beyond its room", where));
+    step();
+    check_safety();
+    drive_idle();
+    spy_room_checks++;
+    if (longint'(mon_room) > max0(room_before - total)) begin
+      fail($sformatf(
+           "%s: room %0d after charges of %0d from a room of %0d",
+           where,
+           mon_room,
+           total,
+           room_before
+           ));
+    end
+    if (longint'(spy_room) > max0(spy_before - total)) begin
+      fail($sformatf(
+           "%s: spy room %0d after charges of %0d from a room of %0d",
+           where,
+           spy_room,
+           total,
+           spy_before
+           ));
+    end
+  endtask
+
+  // Return one charge of each holder in the same cycle, the cells left behind
+  // by both walks counted once
+  task automatic return_both(longint mon_cells, longint spy_cells, bit leave_unreached);
+    int mon_index;
+    int spy_index;
+    drive_idle();
+    mon_index = -1;
+    spy_index = -1;
+    for (int r = 0; r < MaxCharges; r++) begin
+      if (!charges[r].active) continue;
+      if (charges[r].holder == HolderMonitor && charges[r].cells == mon_cells && mon_index < 0)
+        mon_index = r;
+      if (charges[r].holder == HolderSpy && charges[r].cells == spy_cells && spy_index < 0)
+        spy_index = r;
+    end
+    if (mon_index < 0 || spy_index < 0) begin
+      fail($sformatf("no charges of %0d and %0d to return", mon_cells, spy_cells));
+      return;
+    end
+    return_charge(mon_index, leave_unreached);
+    return_charge(spy_index, leave_unreached);
+    if (!(mon_return_valid && spy_return_valid)) fail("returns of both holders not driven");
+    step();
+    check_safety();
+    drive_idle();
+  endtask
+
+  // Directed cases of the spy's charges beside the monitor's
+  task automatic spy_cases();
+    longint cap;
+    longint spy_cap;
+    longint room_before;
+    longint cells;
+    longint level;
+    longint slack;
+    cell_count_t reservable_before;
+    int index;
+    $display("tb_evb_admit: spy charges");
+    charges_on = 0;
+    cap = NumCells / 8;
+    spy_cap = NumCells / 16;
+
+    // The spy's cap bounds its room while the pool is large, apart from the
+    // monitor's cap
+    reinitialize();
+    spy_config(cap, spy_cap);
+    repeat (QuietCycles) step();
+    settle("spy cap only");
+    expect_room(cap, "spy cap only");
+    expect_spy_room(spy_cap, "spy cap only");
+    expect_spy_room(expected_spy_room(), "spy cap only");
+
+    // A charge within the cap fits and leaves the rest of the cap
+    charge_both(0, 0, spy_cap - 10, "spy charge below the cap");
+    settle("spy charge below the cap");
+    expect_spy_room(10, "spy charge below the cap");
+    expect_room(cap, "spy charge below the cap");
+
+    // A charge of the rest fills the cap, after which nothing fits
+    charge_both(0, 0, 10, "spy cap filled");
+    settle("spy cap exactly full");
+    expect_spy_room(0, "spy cap exactly full");
+    expect_room(cap, "spy cap exactly full");
+    if (longint'(spy_charged) != spy_cap) begin
+      fail($sformatf("SPY_CHARGED %0d with the cap full", spy_charged));
+    end
+
+    // Charges of both copy slots and the spy in one cycle, the spy's judged
+    // with the copies'
+    return_cycle(spy_cap - 10, HolderSpy);
+    settle("spy charge returned");
+    expect_spy_room(spy_cap - 10, "spy charge returned");
+    charge_both(12, 7, spy_cap - 29, "charges of both holders in one cycle");
+    settle("charges of both holders in one cycle");
+    expect_room(cap - 19, "charges of both holders in one cycle");
+    expect_spy_room(19, "charges of both holders in one cycle");
+
+    // Returns of both holders in one cycle
+    return_both(12, spy_cap - 29, 1'b0);
+    settle("returns of both holders in one cycle");
+    expect_room(cap - 7, "returns of both holders in one cycle");
+    expect_spy_room(spy_cap - 10, "returns of both holders in one cycle");
+
+    // The reinit clears both accounts
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    if (mon_charged != '0 || spy_charged != '0) begin
+      fail($sformatf("MON_CHARGED %0d and SPY_CHARGED %0d after a reinit", mon_charged, spy_charged
+           ));
+    end
+    settle("spy after reinit");
+    expect_room(cap, "spy after reinit");
+    expect_spy_room(spy_cap, "spy after reinit");
+
+    // A spy charge returns whole with cells left behind a broken chain, and
+    // the cells stay out of the pool until the reinit
+    reservable_before = reservable[0];
+    charge_both(0, 0, 40, "spy charge before a leak");
+    index = pick_charge(2, HolderSpy);
+    charges[index].held = 12;
+    allocated_total += 12;
+    drive_idle();
+    return_charge(index, 1'b1);
+    step();
+    settle("spy charge returned with a leak");
+    expect_spy_room(spy_cap, "spy charge returned with a leak");
+    if (longint'(reservable_before) - longint'(reservable[0]) != 12) begin
+      fail($sformatf(
+           "reservable %0d before the spy's leak and %0d after it", reservable_before, reservable[0]
+           ));
+    end
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    settle("after the spy's leak reinit");
+    if (reservable[0] != reservable_before) fail("reservable not back after the spy's leak");
+
+    // With both caps the whole buffer both rooms are the pool term
+    spy_config(NumCells, NumCells);
+    repeat (QuietCycles) step();
+    settle("pool-bound rooms");
+    room_before = longint'(mon_room);
+    expect_room(expected_room(), "pool-bound rooms");
+    expect_spy_room(expected_spy_room(), "pool-bound rooms");
+    expect_spy_room(room_before, "pool-bound rooms");
+    if (room_before != free_shared() - 2 * largest_event()) fail("setup: rooms not pool-bound");
+
+    // The unreached cells of one walk that returns both charges count once
+    charge_both(50, 0, 50, "charges of one event by both holders");
+    index = pick_charge(2, HolderMonitor);
+    charges[index].held = 20;
+    allocated_total += 20;
+    return_both(50, 50, 1'b1);
+    if (leaked != 20) fail("setup: leak of both returns");
+    settle("leak with both returns");
+    expect_room(room_before - 20, "leak with both returns");
+    expect_spy_room(room_before - 20, "leak with both returns");
+    reinit = 1'b1;
+    step();
+    reinit = 1'b0;
+    clear_reference();
+    settle("after the leak of both returns");
+    expect_room(room_before, "after the leak of both returns");
+    expect_spy_room(room_before, "after the leak of both returns");
+
+    // A spy charge of the whole pool room leaves no room to either holder
+    cells = longint'(spy_room);
+    charge_both(0, 0, cells, "spy charge of the pool room");
+    settle("spy charge of the pool room");
+    expect_room(0, "spy charge of the pool room");
+    expect_spy_room(0, "spy charge of the pool room");
+    return_cycle(cells, HolderSpy);
+    settle("spy charge of the pool room returned");
+    expect_spy_room(room_before, "spy charge of the pool room returned");
+
+    // Copies and the spy share the pool room in one cycle
+    cells = longint'(mon_room) / 3;
+    charge_both(cells, 0, longint'(spy_room) - cells, "copy and spy sharing the pool room");
+    settle("copy and spy sharing the pool room");
+    expect_room(0, "copy and spy sharing the pool room");
+    expect_spy_room(0, "copy and spy sharing the pool room");
+    return_both(cells, room_before - cells, 1'b0);
+    settle("pool room shared and returned");
+    expect_room(room_before, "pool room shared and returned");
+    expect_spy_room(room_before, "pool room shared and returned");
+
+    // A class that reserves the whole buffer leaves the spy no room
+    reinitialize();
+    random_config(2, 0);
+    cfg.spy_cells = cell_count_t'(NumCells);
+    derive_config();
+    repeat (QuietCycles) step();
+    settle("spy with a class reserving the whole buffer");
+    expect_spy_room(0, "spy with a class reserving the whole buffer");
+
+    // A spy cap above the buffer makes the configuration invalid
+    spy_config(cap, NumCells + 1);
+    repeat (QuietCycles) step();
+    settle("spy cap above the buffer");
+    if (!cfg.invalid) fail("setup: spy cap above the buffer is valid");
+    expect_room(0, "spy cap above the buffer");
+    expect_spy_room(0, "spy cap above the buffer");
+
+    // The headroom term bounds the spy's room as it bounds the monitor's
+    reinitialize();
+    headroom_config(NumCells, NumCells);
+    level = NumCells / 2;
+    set_levels(level, level + 2 * event_of(1));
+    settle("spy headroom start");
+    slack = ideal_reservable(0) - level;
+    if (slack >= free_shared() - 2 * largest_event()) fail("setup: spy room not headroom-bound");
+    expect_spy_room(slack, "spy headroom start");
+    expect_spy_room(expected_spy_room(), "spy headroom start");
+    expect_room(slack, "spy headroom start");
+    charge_both(0, 0, slack, "spy charge of the headroom");
+    settle("spy charge of the headroom");
+    if (longint'(reservable[0]) != level) begin
+      fail($sformatf(
+           "reservable %0d after the spy took the headroom, level %0d", reservable[0], level));
+    end
+    expect_room(0, "spy charge of the headroom");
+    expect_spy_room(0, "spy charge of the headroom");
+    return_cycle(slack, HolderSpy);
+    settle("spy headroom returned");
+    expect_spy_room(slack, "spy headroom returned");
+
+    // Copies and the spy share the headroom in one cycle
+    cells = slack / 4;
+    charge_both(cells, 0, slack - cells, "copy and spy sharing the headroom");
+    settle("copy and spy sharing the headroom");
+    if (longint'(reservable[0]) != level) begin
+      fail($sformatf(
+           "reservable %0d after copy and spy took the headroom, level %0d", reservable[0], level));
+    end
+    expect_room(0, "copy and spy sharing the headroom");
+    expect_spy_room(0, "copy and spy sharing the headroom");
+
+    // A spy charge closes the pool path of admission until stage 4 sees it
+    reinitialize();
+    large_event_config();
+    cfg.spy_cells = cell_count_t'(cap);
+    repeat (QuietCycles) step();
+    settle("before a spy charge");
+    if (admit_ok == '0) fail("no admission before a spy charge");
+    charge_both(0, 0, 1, "spy charge in flight");
+    settle_wake_check("spy charge in flight");
+    settle("after the spy charge settled");
+
+    // A spy charge of its whole room, alone or beside a copy's, meets the
+    // open that holds in its cycle and the open decided in it
+    for (int round = 0; round < 4; round++) begin
+      reinitialize();
+      large_event_config();
+      cfg.mon_cells = cell_count_t'(NumCells);
+      cfg.spy_cells = cell_count_t'(NumCells);
+      repeat (QuietCycles) step();
+      settle($sformatf("spy race round %0d", round));
+      for (int i = 0; i < round; i++) begin
+        drive_idle();
+        open_event(i % NumClasses);
+        step();
+        settle($sformatf("spy race round %0d, event %0d held", round, i));
+      end
+      for (int k = 0; k < 2; k++) begin
+        drive_idle();
+        for (int c = 0; c < NumClasses; c++) begin
+          if (admit_ok[c]) begin
+            open_event(c);
+            break;
+          end
+        end
+        if (k == 1 && spy_room != '0) begin
+          if (round % 2 == 1) raise_charges(longint'(mon_room) / 2, 1'b0);
+          raise_spy_charge(longint'(spy_room) - mon_charges_now());
+        end
+        step();
+        check_safety();
+      end
+      settle($sformatf("spy race round %0d after the race", round));
+    end
+    charges_on = 1;
+  endtask
+
   // Hold one event of class c and let it reach every output
   task automatic hold_and_wait(int c);
     drive_idle();
@@ -1274,9 +1753,10 @@ module tb_evb_admit;
     repeat (QuietCycles) step();
   endtask
 
-  // Random traffic with the charge room open for most cycles: no BUSY levels, small events, so
-  // that many charges fit under a cap of a quarter of the buffer, and holds at a rate that leaves
-  // the shared pool far from full. The sweep above spends most cycles with no room.
+  // Random traffic with the charge rooms open for most cycles: no BUSY levels, small events, so
+  // that many charges of both holders fit under caps of a quarter of the buffer, and holds at a
+  // rate that leaves the shared pool far from full. The sweep above spends most cycles with no
+  // room.
   task automatic monitor_traffic(int cycles);
     int charges_before;
     int returns_before;
@@ -1290,6 +1770,7 @@ module tb_evb_admit;
     cfg.headroom_cells = '0;
     cfg.xon_cells = '0;
     cfg.mon_cells = cell_count_t'(NumCells / 4);
+    cfg.spy_cells = cell_count_t'(NumCells / 4);
     for (int c = 0; c < NumClasses; c++) begin
       cfg.cls[c].frag_max_cells = frag_cells_t'($urandom_range(4, 1));
     end
@@ -1299,6 +1780,35 @@ module tb_evb_admit;
     run_phase("monitoring traffic", cycles);
     $display("tb_evb_admit: monitoring traffic: %0d charges, %0d returns in %0d cycles",
              charge_count - charges_before, return_count - returns_before, cycles);
+    $display(
+        "tb_evb_admit: spy traffic: %0d charges, %0d returns, %0d beside copies, %0d returns with a copy's",
+        spy_charge_count, spy_return_count, joint_charge_count, joint_return_count);
+  endtask
+
+  // One lossless class that BUSY watches, a lossy class of large events that
+  // fills the pool, and a lossless class with no enabled port. Class 0
+  // reserves two events of class 1.
+  task automatic headroom_config(longint mon_cap, longint spy_cap);
+    cfg = '0;
+    cfg.port_enable = '1;
+    cfg.port_enable[NumPorts-1] = 1'b0;
+    cfg.mon_cells = cell_count_t'(mon_cap);
+    cfg.spy_cells = cell_count_t'(spy_cap);
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.cls[c].expected = port_mask_t'(1);
+      cfg.cls[c].frag_max_cells = frag_cells_t'(1);
+    end
+    cfg.cls[0].lossless = 1'b1;
+    cfg.cls[0].expected = '1;
+    cfg.cls[1].expected = '1;
+    cfg.cls[1].alpha_log2 = 3'd3;
+    cfg.cls[1].frag_max_cells = frag_cells_t'(NumCells / (NumPorts * 64));
+    cfg.cls[3].lossless = 1'b1;
+    cfg.cls[3].expected = '0;
+    cfg.cls[3].expected[NumPorts-1] = 1'b1;
+    derive_config();
+    cfg.cls[0].reserved_cells = cell_count_t'(2 * event_of(1));
+    derive_config();
   endtask
 
   // Directed cases of the headroom term and the leaked cells
@@ -1317,27 +1827,9 @@ module tb_evb_admit;
     // class 3 with no enabled port fall below the level first and do not
     // limit the room.
     reinitialize();
-    cfg = '0;
-    cfg.port_enable = '1;
-    cfg.port_enable[NumPorts-1] = 1'b0;
-    cfg.mon_cells = cell_count_t'(NumCells);
-    for (int c = 0; c < NumClasses; c++) begin
-      cfg.cls[c].expected = port_mask_t'(1);
-      cfg.cls[c].frag_max_cells = frag_cells_t'(1);
-    end
-    cfg.cls[0].lossless = 1'b1;
-    cfg.cls[0].expected = '1;
-    cfg.cls[1].expected = '1;
-    cfg.cls[1].alpha_log2 = 3'd3;
-    cfg.cls[1].frag_max_cells = frag_cells_t'(NumCells / (NumPorts * 64));
-    cfg.cls[3].lossless = 1'b1;
-    cfg.cls[3].expected = '0;
-    cfg.cls[3].expected[NumPorts-1] = 1'b1;
-    derive_config();
+    headroom_config(NumCells, 0);
     event_1 = event_of(1);
-    cfg.cls[0].reserved_cells = cell_count_t'(2 * event_1);
-    derive_config();
-    level = NumCells / 2;
+    level   = NumCells / 2;
     set_levels(level, level + 2 * event_1);
     settle("headroom start");
     expect_room(expected_room(), "headroom start");
@@ -1503,8 +1995,14 @@ module tb_evb_admit;
     headroom_checks = 0;
     headroom_limited = 0;
     leak_count = 0;
+    spy_charge_count = 0;
+    spy_return_count = 0;
+    joint_charge_count = 0;
+    joint_return_count = 0;
+    spy_room_checks = 0;
     space_state = SpaceUnknown;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($urandom(seed));
     drive_idle();
     hold_valid = 1'b0;
@@ -1524,7 +2022,15 @@ module tb_evb_admit;
     rst_n = 1'b1;
     repeat (QuietCycles) step();
     check_exact("after reset");
-    $display("tb_evb_admit: reset done, %0d classes", NumClasses);
+    $display("tb_evb_admit: reset done, %0d classes, test %s", NumClasses, test_name);
+
+    // The spy test runs the spy's cases and traffic alone
+    if (test_name == "spy") begin
+      spy_cases();
+      monitor_traffic(6000);
+      check_spy_run();
+      finish_test();
+    end
 
     // Sweep alpha from 1/16 to 8 over random sizes
     for (int alpha = -4; alpha <= 3; alpha++) begin
@@ -1544,6 +2050,7 @@ module tb_evb_admit;
 
     monitor_cases();
     headroom_cases();
+    spy_cases();
     monitor_traffic(6000);
 
     // One lossless class with no reservation keeps one maximum event
@@ -1639,6 +2146,7 @@ module tb_evb_admit;
     repeat (QuietCycles) step();
     check_exact("after the settle checks");
 
+    check_spy_run();
     $display("tb_evb_admit: %0d charges, %0d returns, %0d keep credits, %0d held frees",
              charge_count, return_count, credit_count, held_free_count);
     $display(
@@ -1657,6 +2165,22 @@ module tb_evb_admit;
            refused_cycles
            ));
     end
+    finish_test();
+  end
+
+  // The spy's moves must have been seen often enough to mean something
+  task automatic check_spy_run();
+    $display(
+        "tb_evb_admit: %0d spy charges, %0d spy returns, %0d beside copies, %0d returns with a copy's, %0d spy room checks",
+        spy_charge_count, spy_return_count, joint_charge_count, joint_return_count,
+        spy_room_checks);
+    if (spy_charge_count < 200 || spy_return_count < 100 || joint_charge_count < 20 ||
+        joint_return_count < 20) begin
+      fail("weak run of the spy's charges");
+    end
+  endtask
+
+  task automatic finish_test();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $error("tb_evb_admit failed");
@@ -1665,6 +2189,6 @@ module tb_evb_admit;
                holds, safety_checks, exact_checks, room_checks, wake_checks);
     end
     $finish;
-  end
+  endtask
 
 endmodule
