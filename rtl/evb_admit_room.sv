@@ -112,6 +112,12 @@ module evb_admit_room
   acct_t                           term_min_q;
   acct_t                           headroom_room_q;
   acct_t                           debit_now;
+  acct_t       [NumChargeSets-1:0] charged_option;
+  acct_t       [NumChargeSets-1:0] pending_option;
+  acct_t       [NumChargeSets-1:0] debit_option;
+  acct_t       [NumChargeSets-1:0] recent_option;
+  acct_t                           spy_charged_less;
+  acct_t                           spy_charged_more;
   acct_t       [  DebitWindow-1:0] debit_history_q;
   acct_t                           pending_debit_q;
 
@@ -162,6 +168,19 @@ module evb_admit_room
     leak_now       = return_any ? acct_t'(hold_leak_cells_i) : '0;
   end
 
+  // Build each next count for every set of valid bits, so that the late
+  // valid bits of the spy only select among finished sums
+  always_comb begin
+    for (int unsigned v = 0; v < NumChargeSets; v++) begin
+      charged_option[v] = charged_q - return_now + charge_option[v];
+      pending_option[v] = pending_charge_q - charge_history_q[ChargeWindow-1] + charge_option[v];
+      debit_option[v]   = charge_option[v] + (hold_cells_i <<< 1);
+      recent_option[v]  = debit_option[v] + step_cells_q;
+    end
+    spy_charged_less = spy_charged_q - spy_return_now;
+    spy_charged_more = spy_charged_less + acct_t'(spy_charge_cells_i);
+  end
+
   // Count the charged and the leaked cells
   // The charge count is the total of both holders, which admission takes.
   // The leaked cells stay out of the shared pool until the sweep at the next
@@ -174,7 +193,7 @@ module evb_admit_room
       charged_q <= '0;
       leaked_q  <= '0;
     end else begin
-      charged_q <= charged_q + charge_now - return_now;
+      charged_q <= charged_option[charge_valid];
       leaked_q  <= leaked_q + leak_now;
     end
   end
@@ -189,7 +208,7 @@ module evb_admit_room
       spy_charged_q <= '0;
     end else begin
       mon_charged_q <= mon_charged_q + mon_charge_now - mon_return_now;
-      spy_charged_q <= spy_charged_q + spy_charge_now - spy_return_now;
+      spy_charged_q <= spy_charge_valid_i ? spy_charged_more : spy_charged_less;
     end
   end
 
@@ -207,7 +226,7 @@ module evb_admit_room
     end else begin
       charge_seen_q    <= {charge_seen_q[ChargeWindow-2:0], charge_any};
       charge_history_q <= {charge_history_q[ChargeWindow-2:0], charge_now};
-      pending_charge_q <= pending_charge_q + charge_now - charge_history_q[ChargeWindow-1];
+      pending_charge_q <= pending_option[charge_valid];
       blackout_q       <= blackout;
     end
   end
@@ -335,8 +354,8 @@ module evb_admit_room
       debit_history_q <= '0;
       pending_debit_q <= '0;
     end else begin
-      step_cells_q    <= debit_now;
-      recent_cells_q  <= debit_now + step_cells_q;
+      step_cells_q    <= debit_option[charge_valid];
+      recent_cells_q  <= recent_option[charge_valid];
       debit_history_q <= {debit_history_q[DebitWindow-2:0], step_cells_q};
       pending_debit_q <= pending_debit_q + step_cells_q - debit_history_q[DebitWindow-1];
     end
