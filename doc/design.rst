@@ -372,11 +372,12 @@ dynamic thresholds and the reservable cells that BUSY compares.
 nothing is charged admission is exactly as with monitoring off.
 
 A release walk that meets a broken chain cannot free the cells behind the
-break. Its charge still returns whole, and the cells left behind arrive on
-``mon_leak_cells_i`` in the cycle of the return. They are added to a leaked
-count that joins the second pair sum of stage 2, so they are missing from the
-free shared cells for admission, the reservable cells and the charge room,
-but not from ``MON_CHARGED`` or the cap. The reinit of the leak sweep at the
+break. Its charges still return whole, and the cells left behind arrive on
+``hold_leak_cells_i`` in the cycle of the returns, once for the walk whether
+it returns the monitor's charge, the spy's or both. They are added to a
+leaked count that joins the second pair sum of stage 2, so they are missing
+from the free shared cells for admission, the reservable cells and the charge
+rooms, but not from ``MON_CHARGED``, ``SPY_CHARGED`` or the caps. The reinit of the leak sweep at the
 next drain clears the count. Because the return and the leak move in one
 cycle and the leak is never larger than the return, the free shared cells
 never fall when a charge returns.
@@ -455,8 +456,9 @@ Registers
 fields, and reaches the block saturated to the build's width. The checks of
 ``MON_DEST`` against the enabled destinations and of ``MON_CELLS`` against
 the buffer are registered as the shadow is written, beside the ``ID_WINDOW``
-range, so a load needs no extra cycle. ``MON_CHARGED`` is read live from the
-charge counter. The statistics unit takes the two choice slots of
+range, so a load needs no extra cycle. ``SPY_CELLS`` is held and checked in
+the same way. ``MON_CHARGED`` and ``SPY_CHARGED`` are read live from their
+charge counters. The statistics unit takes the two choice slots of
 ``mon_stat_t`` in one cycle, for one class or two, and ``EVENTS_SENT`` counts
 only outputs whose ``copy`` bit is clear.
 
@@ -667,7 +669,7 @@ and registered with the copy done, so the whole return reads no per-handle
 class. The sum of a whole return and a walk return is built in every cycle,
 and the keep decision of the copy done only selects it. The handle is
 released when the walk is done, and the whole charge is returned
-with the walk's unreached cells on ``mon_leak_cells_o`` in the same cycle. A
+with the walk's unreached cells on ``hold_leak_cells_o`` in the same cycle. A
 whole return and a walk return that meet in one cycle are added into one
 return on ``mon_return_cells_o``.
 
