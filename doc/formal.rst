@@ -1257,6 +1257,48 @@ monitoring tests ``mon_prescale``, ``mon_stalled_primary``,
 ``mon_link_error`` and ``mon_reset``, and ``smoke``, passed with them and no
 assertion fired (seeds 301, 302, 307, 308 and 11, with the arguments of ``dv/tb/tests.list``).
 
+The spy as a holder
+~~~~~~~~~~~~~~~~~~~
+
+The spy is the second holder of held events, and ``sched_hold`` and
+``admit_room_charges`` check it beside the copies. ``evb_sched_hold_check``
+keeps, per handle, whether the spy froze it and whether its charge is still
+owed, and ``evb_admit_room_check`` keeps the spy's account beside the
+monitor's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Statement
+   * - ``MatchSpyKept``, ``MatchMonKept``, ``FrozenMatches``
+     - A freeze keeps its primary, in the record read cycle, and a frozen
+       handle is the one the freeze named.
+   * - ``FrozenCharged``, ``SpyChargeKept``, ``HeldWhileCharged``,
+       ``ChargedWhileHeld``
+     - A frozen handle owes the spy's charge, and a handle owes a charge
+       exactly while it is held for it.
+   * - ``WalkAfterLastHolder``, ``WalkReturnOfCharge``
+     - A release walk is handed on only after the primary, a copy pending at
+       the take and the release are all done, and its done returns each
+       charge the handle owes.
+   * - ``SpyReturnWhenOwed``, ``SpyReturnEqualsCharge``, ``LeakOfWalk``
+     - The spy's charge returns once, at the walk of its own handle, with the
+       size it was charged, and the walk's unreached cells are reported once.
+   * - ``ChargedIsBothAccounts``, ``SpyChargedWithinCap``,
+       ``SpyRoomWithinCap``, ``SpyRoomWithinAccounts``
+     - The total charge is the sum of both accounts, the spy's account stays
+       within ``SPY_CELLS``, and the spy's room never lets a charge pass its
+       cap or the room that both accounts leave.
+   * - ``HeldCellsCovered`` (``evb_hold_cells_check``)
+     - The cells that kept primaries gave up are at most the charges of both
+       holders and the leaked cells. This runs in the top-level tests only.
+
+The hold job assumes that a freeze comes only in the record read cycle of an
+unfrozen spy (``FreezeInRead``), which ``evb_sched_spy`` guarantees and its
+assertions check in simulation.
+
 Spy reads
 ---------
 
