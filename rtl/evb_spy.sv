@@ -569,6 +569,20 @@ module evb_spy
     end
   end
 
+  // Note whether a descriptor was fetched since the last freeze
+  logic fetched_since_freeze_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_since_freeze_q <= 1'b0;
+    end else if (freeze_valid_i) begin
+      fetched_since_freeze_q <= 1'b0;
+    end else if (desc_load) begin
+      fetched_since_freeze_q <= 1'b1;
+    end
+  end
+
+  `EVB_ASSERT(DescCachedSinceFreeze, desc_valid_q |-> fetched_since_freeze_q)
   `EVB_ASSERT(RequestAfterAnswer, req_valid_i |-> !request_open_q || rsp_valid_o)
   `EVB_ASSERT(AnswerOwed, rsp_valid_o |-> request_open_q)
   `EVB_ASSERT(AnswerWithinLimit,
