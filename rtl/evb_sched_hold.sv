@@ -478,6 +478,8 @@ module evb_sched_hold
               $onehot0({done_valid_i[0] && done_i[0].copy, done_valid_i[1] && done_i[1].copy,
                         done_valid_i[2] && done_i[2].copy, done_valid_i[3] && done_i[3].copy}))
   `EVB_ASSERT(CopyDoneOfHolder, copy_done_valid_q |-> holder_q[copy_done_handle_q])
+  `EVB_ASSERT(ReturnAfterDone, mon_return_valid_o |-> $past(whole_return || walk_mon))
+  `EVB_ASSERT(SpyReturnAfterWalk, spy_return_valid_o |-> $past(walk_spy))
   `EVB_ASSERT(
       CopyDoneCellsOfClass,
       copy_done_valid_q |-> copy_done_cells_q == cfg_i.cls[cls_q[copy_done_handle_q]].max_event_cells)
