@@ -185,6 +185,7 @@ module evb_sched
   handle_t walk_release_handle;
   logic hold_busy;
   logic [CellCountW:0] pending_cells;
+  logic [CellCountW:0] pending_cells_next;
 
   // Spy
   logic read_primary;
@@ -267,31 +268,32 @@ module evb_sched
 
   // Choose events for monitoring as they close and judge their copies a cycle later
   evb_sched_monitor u_monitor (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .run_start_i       (run_start_i),
-      .closed_valid_i    (closed_valid_i),
-      .closed_i          (closed_i),
-      .arrive_cls_i      (closed_cls),
-      .arrive_dest_i     (closed_dest),
-      .chosen_o          (chosen),
-      .mon_room_i        (mon_room_i),
-      .mon_charge_valid_o(mon_charge_valid_o),
-      .mon_charge_cells_o(mon_charge_cells_o),
-      .mon_stat_o        (mon_stat_o),
-      .pending_cells_o   (pending_cells),
-      .copy_valid_o      (copy_valid),
-      .copy_handle_o     (copy_handle),
-      .copy_cls_o        (copy_cls),
-      .monitored_valid_o (monitored_valid),
-      .monitored_handle_o(monitored_handle),
-      .head_valid_o      (mon_head_valid),
-      .head_handle_o     (mon_head_handle),
-      .head_cls_o        (mon_head_cls),
-      .head_dest_o       (mon_head_dest),
-      .pop_i             (mon_take),
-      .busy_o            (monitor_busy)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .run_start_i         (run_start_i),
+      .closed_valid_i      (closed_valid_i),
+      .closed_i            (closed_i),
+      .arrive_cls_i        (closed_cls),
+      .arrive_dest_i       (closed_dest),
+      .chosen_o            (chosen),
+      .mon_room_i          (mon_room_i),
+      .mon_charge_valid_o  (mon_charge_valid_o),
+      .mon_charge_cells_o  (mon_charge_cells_o),
+      .mon_stat_o          (mon_stat_o),
+      .pending_cells_o     (pending_cells),
+      .pending_cells_next_o(pending_cells_next),
+      .copy_valid_o        (copy_valid),
+      .copy_handle_o       (copy_handle),
+      .copy_cls_o          (copy_cls),
+      .monitored_valid_o   (monitored_valid),
+      .monitored_handle_o  (monitored_handle),
+      .head_valid_o        (mon_head_valid),
+      .head_handle_o       (mon_head_handle),
+      .head_cls_o          (mon_head_cls),
+      .head_dest_o         (mon_head_dest),
+      .pop_i               (mon_take),
+      .busy_o              (monitor_busy)
   );
 
   // Offer a completion-ordered close straight to an idle destination only while no class of
@@ -564,23 +566,24 @@ module evb_sched
 
   // Match the primaries against the spy's arming as their records are read
   evb_sched_spy u_spy (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
-      .ctrl_i         (spy_ctrl_i),
-      .room_i         (spy_room_i),
-      .pending_cells_i(pending_cells),
-      .frozen_i       (spy_frozen_o),
-      .read_valid_i   (read_primary),
-      .read_event_id_i(read_event_id),
-      .read_cls_i     (read_primary_cls),
-      .read_dest_i    (read_primary_dest),
-      .keep_o         (spy_keep),
-      .freeze_o       (spy_freeze),
-      .charge_valid_o (spy_charge_valid_o),
-      .charge_cells_o (spy_charge_cells_o),
-      .miss_o         (spy_miss_o),
-      .armed_o        (spy_armed_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .ctrl_i              (spy_ctrl_i),
+      .room_i              (spy_room_i),
+      .pending_cells_i     (pending_cells),
+      .pending_cells_next_i(pending_cells_next),
+      .frozen_i            (spy_frozen_o),
+      .read_valid_i        (read_primary),
+      .read_event_id_i     (read_event_id),
+      .read_cls_i          (read_primary_cls),
+      .read_dest_i         (read_primary_dest),
+      .keep_o              (spy_keep),
+      .freeze_o            (spy_freeze),
+      .charge_valid_o      (spy_charge_valid_o),
+      .charge_cells_o      (spy_charge_cells_o),
+      .miss_o              (spy_miss_o),
+      .armed_o             (spy_armed_o)
   );
 
   assign spy_freeze_valid_o = spy_freeze;

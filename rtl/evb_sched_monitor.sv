@@ -29,6 +29,7 @@ module evb_sched_monitor
 
     // Charges of the choices that want a copy, decided in this cycle
     output logic [CellCountW:0] pending_cells_o,
+    output logic [CellCountW:0] pending_cells_next_o,
 
     // Copies made and chosen events sent to the monitoring destination itself
     output logic    [NumCommitSlots-1:0] copy_valid_o,
@@ -307,6 +308,7 @@ module evb_sched_monitor
 
   assign mon_stat_o = stat_q;
   assign pending_cells_o = pending_cells_q;
+  assign pending_cells_next_o = pending_cells_d;
 
   // Keep the copies waiting for the monitoring destination in choice order
   always_ff @(posedge clk_i or negedge rst_ni) begin

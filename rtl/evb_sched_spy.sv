@@ -19,8 +19,10 @@ module evb_sched_spy
     /* verilator lint_on UNUSEDSIGNAL */
     input cell_count_t room_i,
 
-    // Charges of the copies decided in this cycle, from the monitor's registered choices
+    // Charges of the copies decided in this cycle, from the monitor's registered choices, and
+    // those of the next cycle
     input logic [CellCountW:0] pending_cells_i,
+    input logic [CellCountW:0] pending_cells_next_i,
 
     // An event is frozen in the hold
     input logic frozen_i,
@@ -55,6 +57,7 @@ module evb_sched_spy
   logic hit;
   logic match;
   logic room_open;
+  sum_t [NumClasses-1:0] need_q;
   logic [NumClasses-1:0] fits_cls;
   logic fits;
 
@@ -75,13 +78,23 @@ module evb_sched_spy
 
   assign match = read_valid_i && armed_q && !frozen_i && hit;
 
-  // Fit the charge of every class beside the copies of the cycle, then pick the record's class
+  // Add the charge of every class to the copies of the next cycle a cycle ahead, so the fit
+  // is one compare with the room, then pick the record's class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        need_q[c] <= sum_t'(cfg_i.cls[c].max_event_cells) + sum_t'(pending_cells_next_i);
+      end
+    end
+  end
+
   assign room_open = room_i != '0;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      fits_cls[c] = (sum_t'(cfg_i.cls[c].max_event_cells) + sum_t'(pending_cells_i)) <=
-          sum_t'(room_i);
+      fits_cls[c] = need_q[c] <= sum_t'(room_i);
     end
   end
 
@@ -115,6 +128,14 @@ module evb_sched_spy
   `EVB_ASSERT(MissOnlyArmed, miss_o |-> armed_q && !frozen_i && read_valid_i)
   `EVB_ASSERT(FreezeOrMiss, !(freeze_o && miss_o))
   `EVB_ASSERT(NoMatchInModeNone, ctrl_i.mode == SpyMatchNone |-> !freeze_o && !miss_o)
+  for (genvar c = 0; c < NumClasses; c++) begin : gen_need_checks
+    `EVB_ASSERT(NeedOfClass,
+                $past(
+                    rst_ni
+                ) && $stable(
+                    cfg_i.cls[c].max_event_cells
+                ) |-> need_q[c] == sum_t'(cfg_i.cls[c].max_event_cells) + sum_t'(pending_cells_i))
+  end
   `EVB_ASSERT(FreezeWithinRoom,
               freeze_o |-> (sum_t'(charge_cells_o) + sum_t'(pending_cells_i)) <= sum_t'(room_i))
   `EVB_ASSERT(FreezeDisarms, freeze_o && !ctrl_i.arm |=> !armed_q)
