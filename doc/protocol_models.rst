@@ -710,9 +710,9 @@ Open points
 Results
 -------
 
-The figures are those of one run of each model with ``MODEL_THREADS=2``, as
-``make model`` runs them, on an 8-core machine shared with other jobs under a
-load of about 5 to 10. Run times depend on the load. The two runs of the
+The figures are those of one run of ``make model``, with
+``MODEL_THREADS=2``, on an 8-core machine shared with other jobs under a
+load of about 3 to 8. Run times depend on the load. The two runs of the
 message model are the closest to the five-minute limit.
 
 .. list-table:: Model results
@@ -726,32 +726,32 @@ message model are the closest to the five-minute limit.
    * - evb_protocol, setup 0
      - 6,291,151
      - 37,358,930
-     - 183 s
+     - 86 s
      - no error
    * - evb_protocol, setup 1
      - 6,522,187
      - 33,539,727
-     - 188 s
+     - 80 s
      - no error
    * - evb_id_lane
      - 2,745,624
      - 6,801,457
-     - 144 s
+     - 58 s
      - no error
    * - evb_out_of_order
      - 5,335,519
      - 28,126,231
-     - 163 s
+     - 50 s
      - no error
    * - evb_hold, with reset
      - 429,736
      - 2,722,645
-     - 15 s
+     - 4 s
      - no error
    * - evb_hold, without reset
      - 429,736
      - 2,292,909
-     - 20 s
+     - 11 s
      - no error
 
 Counterexamples and decisions
