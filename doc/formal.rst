@@ -816,18 +816,20 @@ configuration changes between headers are otherwise free.
      - Result
      - Time
    * - ``id_window_prove``
-     - k-induction (smtbmc, Yices)
+     - k-induction (smtbmc, Bitwuzla)
      - induction, k = 4
      - pass
-     - 53 to 83 s
+     - 185 s in CI, 142 s alone
    * - ``id_window_cover``
      - cover (smtbmc, Yices)
      - 12 cycles
      - all 13 reached
      - 5 s
 
-Both jobs are listed in ``dv/formal/ci_proofs.txt``. The times come from the
-same shared machine as the other results, with one other job running. The
+Both jobs are listed in ``dv/formal/ci_proofs.txt``. The time of
+``id_window_prove`` is that of the formal lane of a CI run and of one run
+alone, and the cover's time comes from the same shared machine with one
+other job running. The
 covers show that the proof reaches every case it judges. The cycle is
 counted from reset, and the first header can be decided in cycle 4:
 
@@ -1153,7 +1155,7 @@ Monitoring jobs
      - k-induction (smtbmc, Yices)
      - induction, k = 4
      - pass
-     - 33 s
+     - 119 s
    * - ``sched_hold_cover``
      - cover (smtbmc, Yices)
      - 16 cycles
@@ -1163,7 +1165,7 @@ Monitoring jobs
      - k-induction (smtbmc, Bitwuzla)
      - induction, k = 2
      - pass
-     - 36 s
+     - 447 s
    * - ``admit_ledger``
      - k-induction (smtbmc, Bitwuzla)
      - induction, k = 2
@@ -1185,12 +1187,15 @@ Monitoring jobs
      - pass
      - 5 s
 
-The jobs that finish within about two minutes (``sched_monitor``,
+The jobs that finish within the limit of a CI job (``sched_monitor``,
 ``sched_monitor_cover``, ``sched_hold``, ``sched_hold_cover``,
 ``admit_room_charges``, ``admit_pool`` and ``buffer_keep``) are listed in
 ``dv/formal/ci_proofs.txt``. ``admit_ledger`` and ``admit_totals`` run in
-``make formal-all`` only. The times come from the same shared machine as the
-other results, with up to three jobs running.
+``make formal-all`` only. The times of the jobs in CI are those of the formal
+lane of a CI run, one job at a time beside the test and coverage lanes, and
+the others come from the same shared machine with up to three jobs running.
+``admit_room_charges`` took 145 s alone and 447 s in CI, the nearest of the
+CI jobs to its limit of 600 s.
 
 ``admit_totals`` ended undecided. Its induction did not finish within the
 limit of 300 seconds, and without the range assertions of the pool term it
@@ -1422,7 +1427,7 @@ Spy read jobs
      - PDR (``abc pdr``)
      - unbounded
      - pass
-     - 1 s
+     - 2 s
    * - ``read_arb_spy_cover``
      - cover (smtbmc, Yices)
      - 12 cycles
@@ -1432,15 +1437,16 @@ Spy read jobs
      - PDR
      - unbounded
      - pass
-     - 45 s
+     - 87 s
    * - ``spy_reader_cover``
      - cover (smtbmc, Yices)
      - 24 cycles
      - both reached (steps 18 and 21)
-     - 5 s
+     - 8 s
 
-All four jobs are listed in ``dv/formal/ci_proofs.txt``. The times come from
-one job at a time on a machine shared with other work. The covers reach a
+All four jobs are listed in ``dv/formal/ci_proofs.txt``. The times are those
+of the formal lane of a CI run (``make formal``), one job at a time beside
+the test and coverage lanes. The covers reach a
 spy grant in the cycle the bound allows while outputs ask
 (``CoverSpyAtBound``), a spy grant beside an output in slot 0, a spy whose
 bank is blocked after the guard has risen, a word answered after a
