@@ -24,7 +24,7 @@ clock on ASAP7.
  | links, walker  |  frees   | evb_busy    |  | close commit|         +----------------+
  +----------------+          +-------------+  +-------------+              ^
                                    |                                 evb_cell_alloc
-                                 busy_o          evb_csr <--> APB4, irq_o
+                                 busy_o   evb_csr, evb_spy <--> APB4, irq_o
 ```
 
 ## Features
@@ -51,6 +51,14 @@ clock on ASAP7.
   copy is charged against a cap (`MON_CELLS`) in the free shared cells, so
   reservations and BUSY headroom are untouched, and a copy that finds no
   queue place or no room is skipped and counted per class.
+- A spy: software arms it with an event ID, a class or a destination, and
+  it freezes the first matching event as its primary is dispatched. The
+  event is still sent, but its cells stay allocated until a release write,
+  and the registers give its record, each fragment's descriptor and any
+  payload word. The spy reads the buffer at the lowest priority, with a
+  starvation guard, so every register access ends within 1,024 cycles. The
+  freeze is charged against a cap (`SPY_CELLS`) in the free shared cells, as
+  a copy is, and a match whose charge does not fit is counted as a miss.
 - A header ID window in data-driven mode: a header more than `ID_WINDOW`
   ahead of the newest ID is dropped and recorded unless a header from another
   port confirms the jump, and a run starts once two ports agree.
@@ -66,9 +74,9 @@ design is described in `doc/design.rst`, the review of the plan in
 the proofs in `doc/formal.rst`.
 
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of Brandenburg-EVB. It contains:
+This is release 1.1 of Brandenburg-EVB. It contains:
 
 - The RTL of every unit listed above at the full, reduced and formal sizes,
   with the register header `sw/evb_regs.h`.
@@ -79,17 +87,15 @@ This is release 1.0 of Brandenburg-EVB. It contains:
 - The constraints and layout settings of the reduced build in `syn/`, and the
   tool hooks in `tools/`.
 
-It has every feature of the requirements except the later work, and no
-known case in which the block loses, duplicates or corrupts data of a
-correctly received fragment.
-The targets it misses and the checks that did not complete are listed in the
-known issues.
-
-Since release 1.0, main adds the header ID window against event IDs
-corrupted on a link, and monitoring copies of prescaled events on held
-events, each with its registers, statistics, tests, proofs and protocol
-models. It carries no release number of its own. The figures below are
-those of main.
+Release 1.0 had every feature of the requirements except the later work.
+Release 1.1 adds the header ID window against event IDs corrupted on a
+link, and, on held events, monitoring copies of prescaled events and the
+spy, each with its registers, statistics, tests, proofs and protocol models.
+It has every feature of the requirements except the rest of the later work
+(run-control partitions and per-link clock domains), and no known case in
+which the block loses, duplicates or corrupts data of a correctly received
+fragment. The targets it misses and the checks that did not complete are
+listed in the known issues.
 
 ## Use
 
@@ -116,10 +122,11 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision 502ea16 it passed in
-1,765 s on an 8-core machine, with 642 passed and 0 failed. The lane of
-`lint`, `test` and `mutants` took 1,761 s, the coverage lane 1,204 s and the
-lane of `elab` and `formal` 852 s.
+all targets together. From a fresh clone of revision e1d26f2 it passed in
+2,612 s on an 8-core machine, with 728 passed and 0 failed. The lane of
+`lint`, `test` and `mutants` took 2,608 s, the coverage lane 2,013 s and the
+lane of `elab` and `formal` 1,002 s, so CI now takes about 44 minutes against
+the half hour it aims at.
 
 ### Simulators and builds
 
@@ -143,7 +150,7 @@ each job, and the chain from the block properties to the unit proofs.
 ## Measured results
 
 Each figure below was printed by the make target named beside it. Every
-figure was measured on the RTL of revision 9ea92af, the last change to the
+figure was measured on the RTL of revision c1a5418, the last change to the
 RTL (later commits change tests, checkers, lists and documents only). Figures
 from the top-level testbench come from `make test`, whose tests print
 `FIGURE` lines. The synthesis and layout figures are estimates of the tools
@@ -151,8 +158,8 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Unit tests and top-level tests at the full build | all pass | 309 passed, 0 failed, and the 3 listed failed as listed | `make test` |
-| Top-level tests at the reduced build under Verilator, from a random start | all pass | 82 passed, 0 failed | `make coverage` |
+| Unit tests and top-level tests at the full build | all pass | 350 passed, 0 failed, and the 3 listed failed as listed | `make test` |
+| Top-level tests at the reduced build under Verilator, from a random start | all pass | 99 passed, 0 failed | `make coverage` |
 | Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 96.6% | `tb/throughput` |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
 | Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
@@ -167,23 +174,24 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Input `tready` duty, full rate on every port, every eighth event copied, half the buffer reserved, 50,000 cycles | for information | 97.4% | `tb/throughput_monitor` |
 | Four outputs busy at once with every fourth event copied to one of them | for information | 125.3 B per cycle (31.0 to 31.6 per output) | `tb/egress_monitor` |
 | Lossless fragments dropped with copies running near BUSY, trigger-driven, reservations 0 and 16,384 cells | 0 | 0 | `tb/mon_headroom` |
-| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (4,917 of 4,922), 99.8% of branches (1,266 of 1,268), 312 tests | `make coverage` |
-| Cover points | all hit | 77 of 77 in the RTL, 26 of 26 of the test plan, 47 of 49 in the checkers (the two missed, a walk done with no walk outstanding and two copies made in one cycle, are reached by the cover jobs `sched_hold_cover` and `sched_monitor_cover`; the walker never sends the first, and the top-level tests do not place two monitored closes in one cycle) | `make coverage` |
-| Mutants | every one killed, proved equal or waived (at most two) | 42 killed, 4 proved equal by eqy at the full build of their units (rows 27, 28, 30 and 52), 2 waived (rows 1 and 20), none surviving; row 37 left the table because its line was rewritten, and row 41 replaced it | `make mutants` |
-| Proofs run in CI | all pass | 21 of 21 | `make formal` |
-| Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 183 s and 6,522,187 in 188 s), the ID lane 2,745,624 states in 144 s, out-of-order opens 5,335,519 states in 163 s, held events 16,603 states in under 2 s with and without reset. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
-| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -80 ps, from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit; 967,523 cells (180,598 registers), area 1,110,641 | `make synth` |
-| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -271 ps, from a queue's occupancy in the scheduler through the refill of the deficit round robin to a class deficit | `make synth` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +21 ps; 496,377 cells (116,214 registers), area 100,335 | `make pnr-synth` |
+| Longest spy register access, four outputs busy with long events, jumps to the last and the first cells of a 16 KiB fragment | at most 1,024 cycles, the wait limit | 634 cycles (622 for the backward jump), 14.1 cycles per cell read | `tb/spy_busy_outputs` |
+| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (5,387 of 5,392), 99.9% of branches (1,386 of 1,388), 353 tests | `make coverage` |
+| Cover points | all hit | 115 of 115 in the RTL, 42 of 42 of the test plan, 54 of 59 in the checkers. Four of the five missed are reached by the cover jobs: a walk done with no walk outstanding and a release in the cycle of a primary's done (`sched_hold_cover`), two copies made in one cycle (`sched_monitor_cover`), and a spy whose bank is blocked when its wait reaches the bound (`read_arb_spy_cover`). The walker never sends the first, and the top-level tests at the reduced build meet the other three too seldom. The fifth, a freeze and copies charged in one cycle, is driven by the admission unit test (`admit/admit_spy`), which does not bind that checker | `make coverage` |
+| Mutants | every one killed, proved equal or waived (at most two) | 54 killed, 4 proved equal by eqy at the full build of their units (rows 27, 28, 30 and 52), 2 waived (rows 1 and 20), none surviving; rows 37 and 42 left the table because their lines were rewritten, and rows 41 and 66 replaced them | `make mutants` |
+| Proofs run in CI | all pass | 25 of 25 | `make formal` |
+| Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 86 s and 6,522,187 in 80 s), the ID lane 2,745,624 states in 58 s, out-of-order opens 5,335,519 states in 50 s, held events with copies and the spy 429,736 states in 4 s with reset and 11 s without. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
+| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -66 ps, from the event table's open count to the recent debits of the charge room in admission; 982,417 cells (182,553 registers), area 1,112,642 | `make synth` |
+| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -377 ps, from the least-loaded destination choice of the scheduler to the timeout's generation registers | `make synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +16 ps; 504,206 cells (117,563 registers), area 101,531 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
-| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +129.6 ps and +626.7 ps | `make pnr` (`pnr-check`) |
-| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +42.4 ps and +14.1 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +126.8 ps and +646.8 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +51.1 ps and +14.2 ps | `make pnr` (`pnr-check`) |
 | Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal | `make equiv-rtl` |
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
 | Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 217 cycles after reset) | `make gatesim` |
 
-`make pnr` took 22 minutes on 3 cores at a low priority while tests and a
-full-size synthesis ran on the same machine.
+`make pnr` took 52 minutes on 3 cores at a low priority while a full-size
+synthesis and a CI run shared the same machine.
 
 ## Known issues
 
@@ -197,8 +205,8 @@ tests are named, so they run in every `make test` but do not fail it.
 | `tb/throughput` | Input `tready` duty 96.6% against 98%. Release 1.0 measured 97.1% with the same seed. The run now starts only once two ports agree, which shifts the random drift of the ports, and seed 29 gives 95.5% with the ID lane of either revision. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
 | `tb/throughput_monitor_idle` | Input `tready` duty 96.9% against 98% with `MON_DEST` and `MON_CELLS` configured and every prescale 0, on the traffic and reservation of `tb/throughput` and for its reason. The caps take no cells while nothing is copied. |
 | `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Each output now offers its head read and the read behind it, and the arbiter grants two heads in different banks or one output's pair, which raised the figure from 125.8 to 126.2 B per cycle (126.9 needed). Two attempts at the one-output start-up and two at the four-output case did not reach the figure. |
-| Full-build timing | `make synth` misses 600 MHz by 80 ps by the layout estimate, on the path from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit (release 1.0: 3 ps; 37 ps before monitoring copies, on a path into the same deficit). The monitor queue is a fifth contender in each of the four deficit round robins. Holding each deficit less one, registering the credits behind their shift and forming the refilled balances as three-input sums did not close the path: synthesis runs that differed little put the figure between -39 ps and -118 ps. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -271 ps, from a queue's occupancy through the refill of the deficit round robin to a deficit, and the next endpoints, at about -250 to -280 ps, lie in the scheduler's hold flags and record addresses. The ID lane's decide stage was put at -52 ps per endpoint in a synthesis outside the make targets, after two attempts. The reduced build meets the clock after routing. |
-| Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. For monitoring copies, the total of the cell categories of admission (`admit_totals`) ends undecided after 300 s and runs as an assertion only, and no proof joins the class credits of the outputs to the charges: the held-cell bound, and that a kept cell is freed exactly once, are checked by assertions in the top-level tests only. The hold proof assumes that the walker reports only walks it has taken, because the hold counts a walk as outstanding from its pick, a few cycles before the walker takes it. |
+| Full-build timing | `make synth` misses 600 MHz by 66 ps by the layout estimate, on the path from the event table's open count to the recent debits of the charge room in admission (release 1.0: 3 ps; 80 ps before the spy, from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit). The spy's charge is decided late in the cycle, from its match in the record read, and at first set the latest path into the charge counts (-96 ps). Selecting the next counts among sums built for each set of valid bits left -97 ps, and adding each class's charge to the next cycle's copy charges a cycle ahead, so that the fit is one compare, gave -66 ps. Earlier attempts on the deficit round robin (each deficit held less one, credits registered behind their shift, refilled balances as three-input sums) put its path between -39 ps and -118 ps in runs that differed little. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -377 ps, from the least-loaded destination choice of the scheduler to the timeout's generation registers, and such figures moved by about 100 ps between runs of the same RTL. The reduced build meets the clock after routing. |
+| Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. For monitoring copies and the spy, the total of the cell categories of admission (`admit_totals`) ends undecided after 300 s and runs as an assertion only, and no proof joins the class credits of the outputs to the charges of both holders: the held-cell bound, and that a kept cell is freed exactly once, are checked by assertions in the top-level tests only. The hold proof assumes that the walker reports only walks it has taken, because the hold counts a walk as outstanding from its pick, a few cycles before the walker takes it. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
 | Header ID window | The window does not catch a header ID corrupted within `ID_WINDOW`, which opens an event that times out and moves the newest ID. At a run start, a first header that no other port agrees with within `ORPHAN_WAIT` (always so for a class with one expected port) sets the newest ID unchecked, so a stale or corrupted first header of such a run makes the real IDs late. A link whose event counter is off by a constant confirms its own jump when its class expects that port alone. A jump of the IDs by more than 2^30 is never followed and needs a run start. The interface specification states these cases. |
@@ -206,4 +214,7 @@ tests are named, so they run in every `make test` but do not fail it.
 | Protocol model | The out-of-order model checks two classes in two separate runs, and leaves out tombstones, the table, late fragments and liveness, as the protocol models document states. |
 | Reduced-build tests | At the reduced build `tb/header_rate` offers and checks 0.25 headers per cycle (four ports), and the input duty and output rate figures are printed for information only. One header per cycle and the figure targets are checked at the full build. |
 | Interrupt causes at the top level | `CFG_REJECT` cannot meet its clear, and no stimulus at the ports makes the block free a cell twice, so these two causes are tested against their clear in the register unit test only. |
-| Later work | The rest of the later work of the requirements is not built: run-control partitions with their own BUSY, per-link clock domains with asynchronous ingress FIFOs, and the spy path. |
+| Spy wait limit | The proofs bound each spy read's wait for a read slot to 4 cycles in which its bank is free (`read_arb_spy`) and every answer of the spy reader to 1,023 cycles (`spy_reader`), but no proof bounds how often link writes and waiting cell writes block the spy's bank. That the longest access stays within the 1,024-cycle limit rests on `tb/spy_busy_outputs`, whose longest access took 634 cycles with four outputs busy. |
+| Spy read at the wait limit | A spy read that has not been granted when its access reaches the wait limit stays requested until the buffer grants it. After a release and the freeing of the event, that read can read a cell given to another event. Its data is dropped, but its ECC check can count an error of that cell. No working block reaches the limit. |
+| CI run time | `.ci/run` took 2,612 s against the half hour it aims at. The lane of `lint`, `test` and `mutants` is the longest: the 350 tests of `make test` took 1,753 s on two cores, of which the 18 top-level spy tests take about an eighth. |
+| Later work | The rest of the later work of the requirements is not built: run-control partitions with their own BUSY, and per-link clock domains with asynchronous ingress FIFOs. |
