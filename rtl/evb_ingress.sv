@@ -576,6 +576,7 @@ module evb_ingress
   assign close_o.handle       = back_q.handle;
   assign close_o.cls          = back_q.event_cls;
   assign close_o.unused_grant = back_q.unused;
+  assign close_o.fragment_error = back_q.flags.crc_error || back_q.flags.length_error;
 
   // Pulse the close statistics a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -268,6 +268,7 @@ package evb_pkg;
     handle_t     handle;
     class_t      cls;
     frag_cells_t unused_grant;
+    logic        fragment_error;
   } frag_close_t;
 
   // Cell chain link write

@@ -1699,7 +1699,8 @@ module tb_evb_event_table;
         driven_close[close_jobs[i].port] = '{
             handle: close_jobs[i].handle,
             cls: close_jobs[i].cls,
-            unused_grant: '0
+            unused_grant: '0,
+            fragment_error: 1'b0
         };
         close_jobs.delete(i);
         i--;
