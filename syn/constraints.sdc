@@ -67,6 +67,20 @@ set_input_delay -min $input_delay_min -clock clk_i -reference_pin $reference_pin
 set_output_delay -max $output_delay_max -clock clk_i -reference_pin $reference_pin [all_outputs]
 set_output_delay -min $output_delay_min -clock clk_i -reference_pin $reference_pin [all_outputs]
 
+# Port environment
+# Each input is driven by a neighbour's output buffer, and each output drives a
+# neighbour's input pin through a short wire (about 20 um on the middle
+# layers, 3 fF, with 1 fF of pin). The transition limit at every port keeps
+# the edges that the neighbour sees, or drives into our input nets, within
+# what its own timing assumes, at a little under half of the library's
+# default limit.
+set port_drive_cell BUFx2_ASAP7_75t_R
+set port_load 4
+set port_max_transition 150
+set_driving_cell -lib_cell $port_drive_cell -pin Y $data_inputs
+set_load $port_load [all_outputs]
+set_max_transition $port_max_transition [concat $data_inputs [all_outputs]]
+
 # The reset is asserted and released with no relation to clk_i. Its release is
 # retimed by the reset synchronizer in the top level, so no path from the port
 # is timed.

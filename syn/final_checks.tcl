@@ -54,6 +54,18 @@ if {$drc_count > 0} {
   lappend failures "router DRC"
 }
 
+# Count the transition and load violations, the limits at the ports included
+set slew_count [sta::max_slew_violation_count]
+set cap_count [sta::max_capacitance_violation_count]
+note $out "transition limit violations: $slew_count"
+note $out "capacitance limit violations: $cap_count"
+if {$slew_count > 0} {
+  lappend failures "transition limits"
+}
+if {$cap_count > 0} {
+  lappend failures "capacitance limits"
+}
+
 # Name the block of a pin by up to two levels of its instance path
 proc block_of {pin} {
   set instance [string range $pin 0 [expr {[string last / $pin] - 1}]]
@@ -111,6 +123,7 @@ foreach corner $::env(CORNERS) {
       -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $paths_report
   }
 }
+report_check_types -max_slew -max_capacitance -violators >> $paths_report
 note $out "worst paths in full: $paths_report"
 
 # Pass only with every check met
