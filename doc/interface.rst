@@ -463,11 +463,17 @@ accepted for it has ended.
 A handle returns to the free pool (and to ``FREE_HANDLES``) once its event has
 closed, every fragment accepted for it has ended, it has been sent or
 discarded, and the stored data of any fragment that ended after the close has
-been freed. One handle returns per cycle. A handle is counted free no later
-than 6 cycles after the last of these conditions, plus one cycle for each
-handle that returns ahead of it in the meantime. Handles that wait together
-return in rotating order of their numbers, so fewer than 512 return ahead of
-any one of them.
+been freed. An event has been sent once the trailer beat of its primary has
+been transferred, or, if its cells are kept for a copy or a freeze, once they
+have been freed after both sends and the release (see `Sending`_ and
+`Release`_). One handle returns per cycle. A handle is counted free no later
+than 8 cycles after the transfer of its primary's trailer beat, or 6 cycles
+after the last of the other conditions where that comes later, plus one cycle
+for each handle that returns ahead of it in the meantime. So with no other
+handle waiting, a read of ``FREE_HANDLES`` that ends 9 cycles after the
+trailer beat shows the handle free. Handles that wait together return in
+rotating order of their numbers, so fewer than 512 return ahead of any one of
+them.
 
 Trigger-driven mode
 ~~~~~~~~~~~~~~~~~~~
@@ -507,14 +513,16 @@ open is in order. A header more than 2^30 older than its class's newest
 opened ID is late, so the events of one class in flight span less than 2^30
 IDs and ID order is well defined among them.
 
-The block has 8 out-of-order places, shared by all classes and destinations.
-An out-of-order event holds its place from its open until it is handed to its
-output or, if discarded, until it is skipped at the head of its queue. Each
-enabled lossless class keeps one place that no other class can take: a class
-can take a place only while the free places outnumber the enabled lossless
-classes other than itself that hold no place. A header that would open an
-out-of-order event without a place is refused as an open is refused for space
-(see `Admission`_). A lossless class answers retry, and its port sends the
+The out-of-order places, whose number is given in `Build sizes`_, are shared
+by all classes and destinations. An out-of-order event holds its place from
+its open until it is handed to its output or, if discarded, until it is
+skipped at the head of its queue. Each enabled lossless class keeps one place
+that no other class can take: a class can take a place only while the free
+places outnumber the enabled lossless classes other than itself that hold no
+place. Where the enabled lossless classes outnumber the places, as they can
+in the formal build, no class can take a place, and every out-of-order open
+is refused. A header that would open an out-of-order event without a place is
+refused as an open is refused for space (see `Admission`_). A lossless class answers retry, and its port sends the
 header again once an out-of-order place, cells, a handle or a table entry
 have been released, or another event has opened, after the refusal. The header is then judged again, and
 it can have become late in the meantime. A lossy class drops the whole event,
@@ -659,10 +667,11 @@ number of events by which the ports can drift apart. A smaller window drops
 real fragments as out of window.
 
 Every header that waits for agreement or is out of window is answered within
-12 cycles of its word 2, as an open is. Headers of different ports are judged
-one at a time in an order the block chooses, so of two headers that are both
-beyond the window and whose words 2 are transferred within 12 cycles of each
-other, either can be the out-of-window one, and a test must accept both.
+the bound of an open by a header (see `Timeouts and partial events`_).
+Headers of different ports are judged one at a time in an order the block
+chooses, so of two headers that are both beyond the window and whose words 2
+are transferred within that bound of each other, either can be the
+out-of-window one, and a test must accept both.
 
 The window does not help in three cases. A header corrupted within the
 window opens an event that times out, and its ID moves the newest ID. At a run
@@ -682,15 +691,18 @@ event is admitted at open only if its class can reserve its maximum event
 size, a handle is free, and the event table has room for its ID.
 
 A class reserves from its own pool of ``RESERVED_CELLS`` and then from the
-shared pool (the cells not reserved by any class). Its use of the shared pool
-must stay below alpha times the free shared cells, where alpha is 2 to the
-power ``ALPHA_LOG2`` (a signed field, -4 to 3). A class is enabled when at
-least one of its expected ports is enabled. An enabled lossless class
-always keeps the cells of one maximum event, one handle and one table entry
-that no other class can take, even with ``RESERVED_CELLS`` zero. Its
-effective reservation is the larger of ``RESERVED_CELLS`` and its maximum
-event size. If the effective reservations add up to more than the buffer, the
-configuration is invalid (``STATUS.CFG_INVALID``) and no event is admitted.
+shared pool (the cells not reserved by any class). Its use of the shared pool,
+with the event counted, must stay below alpha times the shared cells free
+before the event, where alpha is 2 to the power ``ALPHA_LOG2`` (a signed
+field, -4 to 3). The cells that a class can reserve are the cells left in its
+own pool plus the most free shared cells that it could take by this rule. A
+class is enabled when at least one of its expected ports is enabled. An
+enabled lossless class always keeps the cells of one maximum event, one
+handle and one table entry that no other class can take, even with
+``RESERVED_CELLS`` zero. Its effective reservation is the larger of
+``RESERVED_CELLS`` and its maximum event size. If the effective reservations
+add up to more than the buffer, the configuration is invalid
+(``STATUS.CFG_INVALID``) and no event is admitted.
 
 Each accepted header turns its port's share into a grant of
 ``min(ceil(length / 16), FRAG_MAX_CELLS)`` cells. The fragment stores at most
@@ -726,9 +738,11 @@ missing ports.
 
 An event that opens by a trigger accept opens within 12 cycles of the accept's
 transfer unless the accept waits for admission. An event that opens by a
-header opens within 12 cycles of the transfer of the header's word 2, unless
-the header is answered retry (for space, for an out-of-order place or to wait
-for agreement).
+header opens within 12 cycles of the transfer of the header's word 2, plus
+one cycle for each header of another port that the table takes ahead of it,
+unless the header is answered retry (for space, for an out-of-order place or
+to wait for agreement). The table takes the headers of the ports in turn, so
+at most one header of each other port is taken ahead of it.
 
 Output order and destinations
 -----------------------------
@@ -1079,7 +1093,9 @@ BUSY
 
 ``busy_o`` is the OR of six causes, shown on ``busy_cause_o`` and in
 ``BUSY_STATUS``. Once ``busy_o`` rises it stays high for at least
-``BUSY_MIN_TIME`` cycles. ``busy_o`` is high during reset.
+``BUSY_MIN_TIME`` cycles, counted with the value of ``BUSY_MIN_TIME`` that
+is active in the cycle in which it rises. A value loaded during the hold
+applies from the next rise. ``busy_o`` is high during reset.
 
 .. list-table::
    :header-rows: 1
@@ -1090,9 +1106,9 @@ BUSY
      - Asserted when, and released when
    * - 0
      - Buffer space
-     - Some enabled lossless class can reserve fewer than ``XOFF_CELLS`` +
-       ``HEADROOM_CELLS`` cells. Released when every such class can reserve
-       more than ``XON_CELLS``. If ``XON_CELLS`` is not above that sum, a
+     - Some enabled lossless class can reserve (see `Admission`_) fewer
+       than ``XOFF_CELLS`` + ``HEADROOM_CELLS`` cells. Released when every
+       such class can reserve more than ``XON_CELLS``. If ``XON_CELLS`` is not above that sum, a
        class that can reserve a number of cells between the two levels
        releases the cause and sets it again in the next cycle.
    * - 1
@@ -1120,10 +1136,12 @@ Registers
 
 The APB4 port has no wait states except in the spy's descriptor and data
 reads (see `Reading a frozen event`_): ``pready_o`` is high in the access
-phase of every other transfer after reset. Registers are 32 bits wide at word addresses.
-Writes honour ``pstrb_i``. An access to an address not listed returns
-``pslverr_o`` and reads zero. A write to a read-only register is ignored
-without error.
+phase of every other transfer after reset. Registers are 32 bits wide at word
+addresses. Writes honour ``pstrb_i``. Bits outside the fields of a register
+read zero. A read without wait states returns the value that the register
+holds in the setup phase of the access. An access to an address not listed
+returns ``pslverr_o`` and reads zero. A write to a read-only register is
+ignored without error.
 
 Registers are live or shadowed. Live registers act at once. A shadowed
 register can be written only while the block is drained. A write while it is
@@ -1132,9 +1150,9 @@ not drained is rejected: ``pslverr_o`` is high, the register keeps its value,
 drained when no event is in flight (a frozen event counts until its cells
 are freed, see `Release`_), no port is inside a fragment, the trigger
 FIFO is empty, and every output, the discard walker and the cell free path
-are idle. Reads of a shadowed register return the written value. The block
-uses the active copy, which is loaded from the shadow registers in every
-cycle in which the block is drained. A transfer accepted at any port in the
+are idle. Reads of a shadowed register return the written value of its
+fields. The block uses the active copy, which is loaded from the shadow
+registers in every cycle in which the block is drained. A transfer accepted at any port in the
 same cycle as an accepted shadowed write is processed with the configuration
 that was active before the write, and the write takes effect once the block
 is drained again.
@@ -1270,7 +1288,8 @@ Live registers
      - ``SPY_FRAG_INFO``
      - RO
      - Bits 11:0 BCID and bits 20:16 flags, as in fragment header word 2.
-       Bits 31:23, the fragment's stored cells. Can take wait states.
+       Bits 31:23, the cells that hold the fragment's stored words (stored
+       payload words / 16, rounded up). Can take wait states.
    * - 0x0A8
      - ``SPY_WORD``
      - RW
@@ -1425,7 +1444,14 @@ Statistics
 ~~~~~~~~~~
 
 Statistics are 32-bit read-only counters that wrap. Reset and
-``CTRL.STATS_CLEAR`` clear them.
+``CTRL.STATS_CLEAR`` clear them. A counter includes an outcome no later than
+5 cycles after the cycle in which the block decides it, so a read that ends 6
+or more cycles after that cycle returns it. For a rejected write that cycle
+is the write's response, and for a sent event it is the transfer of the
+event's trailer beat. Late fragments that end after their event has closed,
+and events that a lossy class refuses at a trigger accept, are counted one
+per cycle in cycles in which the table counts no header, so they can lag
+further behind while such counts wait.
 
 .. list-table::
    :header-rows: 1
@@ -1569,8 +1595,9 @@ was truncated by its declared length.
      - Received ports, for a timeout or truncation record.
    * - 3
      - 31:0
-     - Cycle count when the record was queued, counted from 0 in the first
-       cycle after reset. Records are queued in time order.
+     - Cycle count when the record was queued, counted from 0 in the cycle
+       that begins at the second rising edge of ``clk_i`` after ``rst_ni``
+       rises (see `Reset`_). Records are queued in time order.
 
 Errors
 ------
@@ -1653,7 +1680,8 @@ Requests that meet
        accept both.
    * - One port sending the same event twice
      - The second fragment is a duplicate, dropped and counted.
-   * - Two headers beyond the window from two ports, within 12 cycles
+   * - Two headers beyond the window from two ports, with words 2 closer
+       together than the bound of an open
      - The order is free. The one judged first is out of window and becomes
        the candidate. The other confirms it if their IDs differ by at most
        ``ID_WINDOW``, and is otherwise out of window too.
@@ -1692,7 +1720,8 @@ Requests that meet
    * - Reset while an event is frozen or the spy is armed
      - The freeze ends and the spy is disarmed, with the rest of the block.
        ``SPY_CHARGED`` is zero and every cell is free after the reset. An
-       access in the first cycle after the reset sees the reset values.
+       access in the first cycle after the reset (see `Reset`_) sees the
+       reset values.
    * - Reset while copies wait or cells are kept for them
      - Everything is cleared with the rest of the block. ``MON_CHARGED`` is
        zero and every cell is free after the reset.
@@ -1711,12 +1740,12 @@ Reset
 While ``rst_ni`` is low, every ``frag_tready_o``, ``trig_tready_o``,
 ``evt_tvalid_o``, ``pready_o`` and ``irq_o`` is low and ``busy_o`` is high.
 The release of ``rst_ni`` is synchronized inside the block, so these outputs
-stay in their reset state for two more rising edges of ``clk_i`` after
-``rst_ni`` rises. From the next cycle on the block takes a transfer on every
-port, and a fragment, an accept or an APB access offered in that first cycle
-is accepted. Reset clears every event, cell, statistic and error record,
-ends a freeze, clears the watermarks, and returns the registers to their
-reset values. No memory content is relied on across reset.
+leave their reset state at the second rising edge of ``clk_i`` after
+``rst_ni`` rises. From the cycle that begins at that edge the block takes a
+transfer on every port, and a fragment, an accept or an APB access offered in
+that first cycle is accepted. Reset clears every event, cell, statistic and
+error record, ends a freeze, clears the watermarks, and returns the registers
+to their reset values. No memory content is relied on across reset.
 
 The block has one clock domain, so ``rst_ni`` is its only reset and always
 resets the whole block. A transfer in progress when ``rst_ni`` falls is lost
@@ -1753,6 +1782,10 @@ Build sizes
      - 128 x 4 + 8
      - 16 x 4 + 8
      - 2 x 4 + 2
+   * - Out-of-order places
+     - 8
+     - 8
+     - 2
    * - Monitor queue places
      - 16
      - 2
