@@ -733,12 +733,20 @@ cycle after a last read that also credits, which keeps the output to one
 credit per cycle. A copy never credits.
 
 While its ``tready`` is high, an output sends a beat in every cycle from the
-first payload beat of an event until it has no event left. An output that
-takes an event while idle sends the header at once and then waits for the
-first descriptor and the first cell, which are read one after the other.
-Holding the header back until they arrive would add the same cycles to the
-latency target. Four events are taken ahead, so more than two events in a
-row that carry no fragment (two beats each) can leave idle cycles.
+first payload beat of an event until it has no event left, as long as its
+cell reads are granted in time. One busy output has room to spare for that.
+When several outputs read at once, gaps can occur inside an event. The two
+read slots per cycle only just cover four outputs that each need a cell every
+two cycles, so a read that meets a busy bank costs its output a beat. A spy
+read that has waited four cycles takes a read slot ahead of the outputs and
+can cost a beat in the same way.
+
+An output that takes an event while idle sends the header at once and then
+waits for the first descriptor and the first cell, which are read one after
+the other. Holding the header back until they arrive would add
+the same cycles to the latency target. Four events are taken ahead, so more
+than two events in a row that carry no fragment (two beats each) can leave
+idle cycles.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +755,7 @@ row that carry no fragment (two beats each) can leave idle cycles.
    * - Figure
      - Value
      - Measured by
-   * - Idle cycles while ready, from the first payload beat on
+   * - Idle cycles while ready, from the first payload beat on, one output
      - 0
      - ``egress/egress_gapless``, ``egress/egress_gapless_tready``,
        ``egress/egress_ahead_rate`` (``make test UNIT=egress``)
