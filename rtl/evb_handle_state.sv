@@ -59,6 +59,7 @@ module evb_handle_state
   logic [NumHandles-1:0] settled_q;
   logic [NumHandles-1:0] truncated_q;
   logic [NumHandles-1:0] mismatch_q;
+  logic [NumHandles-1:0] fragment_error_q;
   logic [NumHandles-1:0] covered_q;
   logic [NumHandles-1:0] complete_q;
   logic [NumHandles-1:0] commit_now;
@@ -103,6 +104,7 @@ module evb_handle_state
     logic release_here;
     logic settle_here;
     port_mask_t done_set;
+    logic error_close;
     port_mask_t settle_done;
     port_mask_t join_seen;
 
@@ -110,12 +112,14 @@ module evb_handle_state
     assign join_here = join_valid_q && join_q.handle == handle_t'(h);
     assign release_here = release_valid_i && release_handle_i == handle_t'(h);
 
-    // Collect the done flags written this cycle
+    // Collect the done flags and fragment errors written this cycle
     always_comb begin
       done_set = '0;
+      error_close = 1'b0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (close_valid_i[p] && close_i[p].handle == handle_t'(h)) begin
           done_set[p] = 1'b1;
+          error_close = error_close || close_i[p].fragment_error;
         end
       end
     end
@@ -139,6 +143,7 @@ module evb_handle_state
         settled_q[h] <= 1'b0;
         truncated_q[h] <= 1'b0;
         mismatch_q[h] <= 1'b0;
+        fragment_error_q[h] <= 1'b0;
         cls_q[h] <= '0;
         seen_q[h] <= '0;
         done_q[h] <= '0;
@@ -149,6 +154,7 @@ module evb_handle_state
           settled_q[h] <= 1'b0;
           truncated_q[h] <= open_q.truncated;
           mismatch_q[h] <= 1'b0;
+          fragment_error_q[h] <= 1'b0;
           cls_q[h] <= open_q.cls;
           seen_q[h] <= open_q.first_seen ? port_mask_t'(1) << open_q.first_port : '0;
           done_q[h] <= '0;
@@ -169,6 +175,10 @@ module evb_handle_state
           if (join_here) begin
             truncated_q[h] <= truncated_q[h] | join_q.truncated;
             mismatch_q[h]  <= mismatch_q[h] | join_q.bcid_mismatch;
+          end
+          // A close after the commit cycle is late and leaves the status alone
+          if (error_close && !closed_q[h]) begin
+            fragment_error_q[h] <= 1'b1;
           end
           done_q[h] <= done_q[h] | done_set;
         end
@@ -222,7 +232,7 @@ module evb_handle_state
             truncated: truncated_q[settle_handle_i[slot]] || (settle_join_hit && join_q.truncated),
             bcid_mismatch:
                 mismatch_q[settle_handle_i[slot]] || (settle_join_hit && join_q.bcid_mismatch),
-            fragment_error: 1'b0,
+            fragment_error: fragment_error_q[settle_handle_i[slot]],
             data_error: 1'b0
         };
   end

@@ -123,7 +123,7 @@ module evb_table_close
               partial: timed_out,
               truncated: settle_status_i[slot].truncated,
               bcid_mismatch: settle_status_i[slot].bcid_mismatch,
-              fragment_error: 1'b0,
+              fragment_error: settle_status_i[slot].fragment_error,
               data_error: 1'b0
           }
       };
@@ -209,6 +209,9 @@ module evb_table_close
   for (genvar slot = 0; slot < NumCommitSlots; slot++) begin : gen_checks
     `EVB_ASSERT(ReceivedExpected,
                 closed_valid_o[slot] |-> (closed_o[slot].received & ~closed_o[slot].expected) == '0)
+    `EVB_ASSERT(FragmentErrorReceived,
+                closed_valid_o[slot] && closed_o[slot].status.fragment_error
+                |-> closed_o[slot].received != '0)
     `EVB_ASSERT(TimeoutMissesPort,
                 closed_valid_o[slot] && closed_o[slot].reason == CloseTimedOut
                 |-> (closed_o[slot].received & closed_o[slot].expected) != closed_o[slot].expected)

@@ -137,6 +137,15 @@ module tb_evb_event_table;
     return rng_state >> 8;
   endfunction
 
+  // Draw fragment errors from a separate sequence, apart from the stimulus draws
+  int unsigned error_rng_state = 1;
+  int close_error_pct = 12;
+
+  function automatic bit error_draw();
+    error_rng_state = error_rng_state * 32'd1664525 + 32'd1013904223;
+    return (error_rng_state >> 16) % 100 < close_error_pct;
+  endfunction
+
   function automatic int rand_range(int low, int high);
     return low + int'(rand_next() % unsigned'(high - low + 1));
   endfunction
@@ -159,6 +168,7 @@ module tb_evb_event_table;
     port_mask_t received;
     bit truncated;
     bit mismatch;
+    bit fragment_error;
     bit in_cam;
     int set;
     bit timed_out;
@@ -188,6 +198,7 @@ module tb_evb_event_table;
   } model_reg_t;
 
   model_handle_t mh[H];
+  int opens_of[H];
   int open_events[longint];
   tomb_t tombs[S][$];
   int open_ways[S];
@@ -604,6 +615,7 @@ module tb_evb_event_table;
       fail($sformatf("handle %0d reopened before its release conditions held", h));
     end
     if (mh[h].used) returns_reused++;
+    opens_of[h]++;
     mh[h] = '{
         used: 1'b1,
         closed: 1'b0,
@@ -616,6 +628,7 @@ module tb_evb_event_table;
         received: '0,
         truncated: 1'b0,
         mismatch: 1'b0,
+        fragment_error: 1'b0,
         in_cam: 1'b0,
         set: int'(id % S),
         timed_out: 1'b0,
@@ -683,6 +696,7 @@ module tb_evb_event_table;
     int port;
     handle_t handle;
     class_t cls;
+    bit error;
   } close_job_t;
   close_job_t close_jobs[$];
 
@@ -705,6 +719,11 @@ module tb_evb_event_table;
     close_rec_t rec;
   } expected_close_t;
   expected_close_t expected_closes[$];
+
+  // Close records as seen, for the directed checks
+  close_rec_t last_closed[H];
+  int close_records = 0;
+  int error_close_records = 0;
 
   bit committed[H];
   int commit_cycle_of[H];
@@ -1116,7 +1135,7 @@ module tb_evb_event_table;
             partial: timed_out,
             truncated: mh[h].truncated,
             bcid_mismatch: mh[h].mismatch,
-            fragment_error: 1'b0,
+            fragment_error: mh[h].fragment_error,
             data_error: 1'b0
         }
     };
@@ -1292,9 +1311,9 @@ module tb_evb_event_table;
     end
   endtask
 
-  task automatic close_fragment(int port, int h, int delay = 0);
+  task automatic close_fragment(int port, int h, int delay = 0, bit error = 1'b0);
     close_jobs.push_back('{due: cycle + delay, port: port, handle: handle_t'(h),
-                         cls: class_t'(mh[h].cls)});
+                         cls: class_t'(mh[h].cls), error: error});
   endtask
 
   task automatic commit_handle(int h, bit timed_out, int delay = 0);
@@ -1415,7 +1434,8 @@ module tb_evb_event_table;
         // Close under the class of the event, which the class field need not match
         if (rsp.disp == DispAccept && auto_close) begin
           close_jobs.push_back('{due: cycle + rand_range(1, close_delay_max), port: item.req.port,
-                               handle: rsp.handle, cls: class_t'(mh[rsp.handle].cls)});
+                               handle: rsp.handle, cls: class_t'(mh[rsp.handle].cls),
+                               error: error_draw()});
         end
         if (rsp.disp == DispRetry) begin
           retries.push_back('{req: item.req, rsp: rsp, first_sent: item.first_sent, at: cycle,
@@ -1457,6 +1477,7 @@ module tb_evb_event_table;
         if (!mh[h].seen[p] || mh[h].done[p]) fail("environment closed a fragment not accepted");
         mh[h].done[p] = 1'b1;
         if (mh[h].closed) exp_late[mh[h].cls]++;
+        else if (driven_close[p].fragment_error) mh[h].fragment_error = 1'b1;
         update_ready(h, cycle);
       end
     end
@@ -1505,6 +1526,9 @@ module tb_evb_event_table;
                  ));
           end
           expected_closes.delete(found);
+          last_closed[closed[slot].handle] = closed[slot];
+          close_records++;
+          if (closed[slot].status.fragment_error) error_close_records++;
           if (auto_sched) sched_release(closed[slot].handle, rand_range(1, sched_delay_max));
         end
       end
@@ -1700,7 +1724,7 @@ module tb_evb_event_table;
             handle: close_jobs[i].handle,
             cls: close_jobs[i].cls,
             unused_grant: '0,
-            fragment_error: 1'b0
+            fragment_error: close_jobs[i].error
         };
         close_jobs.delete(i);
         i--;
@@ -1918,6 +1942,7 @@ module tb_evb_event_table;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = seed;
+    error_rng_state = seed;
     $display("event table test %s, seed %0d, %0d ports, %0d handles, %0d sets, %0d CAM entries",
              test_name, seed, P, H, S, E);
     set_config(ModeData, '1, '0, '0, 4);

@@ -268,6 +268,93 @@ task automatic test_commit_race();
   end
 endtask
 
+// The close status carries the fragment errors of the ports in the event alone
+task automatic test_fragment_error();
+  int h;
+  int errors_before;
+  int erroneous;
+  int reused;
+  close_error_pct = 0;
+  set_config(ModeData, '1, '0, 4'b1111, 2);
+  cfg.cls[1].expected_enabled = port_mask_t'(1);
+  cfg.cls[1].max_event_cells  = cell_count_t'(2);
+  auto_close  = 1'b0;
+  auto_commit = 1'b1;
+
+  $display("fragment_error: one port of a completed event closes with an error");
+  for (int p = 0; p < P; p++) send_header(p, 32'd700, 0, 16);
+  wait_cycles(P + 10);
+  h = last_rsp[0].handle;
+  for (int p = 0; p < P; p++) close_fragment(p, h, p, p == P / 2);
+  wait_cycles(P + 20);
+  if (last_closed[h].reason != CloseCompleted || !last_closed[h].status.fragment_error) begin
+    fail("completed event lost the fragment error of one port");
+  end
+
+  $display("fragment_error: timeout with an erroneous port closing in the commit cycle");
+  auto_commit = 1'b0;
+  for (int p = 0; p < P; p++) send_header(p, 32'd701, 0, 16);
+  wait_cycles(P + 10);
+  h = last_rsp[0].handle;
+  for (int p = 0; p < P - 2; p++) close_fragment(p, h, 0);
+  wait_cycles(5);
+  close_fragment(P - 2, h, 0, 1'b1);
+  commit_handle(h, 1'b1, 0);
+  close_fragment(P - 1, h, 2);
+  wait_cycles(40);
+  if (last_closed[h].reason != CloseTimedOut || !last_closed[h].status.fragment_error ||
+      !last_closed[h].received[P-2]) begin
+    fail("partial event lost the fragment error of a port closing in the commit cycle");
+  end
+
+  $display("fragment_error: timeout with an erroneous port closing after the commit cycle");
+  for (int p = 0; p < P; p++) send_header(p, 32'd702, 0, 16);
+  wait_cycles(P + 10);
+  h = last_rsp[0].handle;
+  for (int p = 0; p < P - 1; p++) close_fragment(p, h, 0);
+  wait_cycles(5);
+  commit_handle(h, 1'b1, 0);
+  close_fragment(P - 1, h, 2, 1'b1);
+  wait_cycles(40);
+  if (last_closed[h].reason != CloseTimedOut || last_closed[h].status.fragment_error ||
+      last_closed[h].received[P-1]) begin
+    fail("late port set the fragment error of a closed event");
+  end
+  auto_commit = 1'b1;
+  drain();
+
+  $display("fragment_error: handles closed with an error, then reused with clean closes");
+  for (int hh = 0; hh < H; hh++) opens_of[hh] = 0;
+  for (int e = 0; e < H; e++) send_header(0, 32'(703 + e), 1, 16);
+  wait_cycles(H + 20);
+  errors_before = error_close_records;
+  erroneous = 0;
+  for (int hh = 0; hh < H; hh++) begin
+    if (mh[hh].used && !mh[hh].closed) begin
+      close_fragment(0, hh, rand_range(0, 20), 1'b1);
+      erroneous++;
+    end
+  end
+  auto_close = 1'b1;
+  drain();
+  if (error_close_records - errors_before != erroneous) begin
+    fail($sformatf("%0d events closed with the fragment error, expected %0d",
+                   error_close_records - errors_before, erroneous));
+  end
+  errors_before = error_close_records;
+  for (int e = 0; e < H; e++) send_header(0, 32'(703 + H + e), 1, 16);
+  drain();
+  reused = 0;
+  for (int hh = 0; hh < H; hh++) if (opens_of[hh] > 1) reused++;
+  $display("fragment_error: %0d events with an error, %0d handles reused", erroneous, reused);
+  if (reused == 0) fail("no handle reused");
+  if (error_close_records != errors_before) begin
+    fail($sformatf("%0d clean events closed with the fragment error",
+                   error_close_records - errors_before));
+  end
+  close_error_pct = 12;
+endtask
+
 // A handle is reused only after every release condition holds
 task automatic test_reuse();
   $display("reuse: one expected port, every handle opened");
@@ -1088,6 +1175,7 @@ task automatic run_test();
     "late": test_late();
     "commit_race": test_commit_race();
     "reuse": test_reuse();
+    "fragment_error": test_fragment_error();
     "class_field": test_class_field();
     "out_of_order": test_out_of_order();
     "out_of_order_wrap": test_out_of_order_wrap();
