@@ -568,6 +568,20 @@ module evb_egress
   end
 
   `EVB_ASSERT(CreditOnlyForKeptPrimary, credit_valid_o |-> kept_primaries_q != 0)
+
+  // Keep the record's fragment error of the event being sent
+  logic record_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_error_q <= 1'b0;
+    end else if (header_take) begin
+      record_error_q <= header_rec.status.fragment_error;
+    end
+  end
+
+  // The trailer and the record read by the spy must agree
+  `EVB_ASSERT(TrailerErrorAsRecord, trailer_load |-> fragment_error_q == record_error_q)
 `endif
 
   `EVB_COVER(CopySent, done_valid_o && done_o.copy)

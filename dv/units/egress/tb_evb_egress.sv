@@ -456,6 +456,9 @@ module tb_evb_egress;
       end
     end
 
+    // The record carries the fragment error of the received fragments, as the table closes it
+    ev.status.fragment_error = frag_error;
+
     // Trailer
     status = '0;
     status.partial = ev.status.partial;
