@@ -266,6 +266,12 @@ commit, and the retire and watermark update follow one cycle later. A
 fragment that closes after the commit is late, and its cells are freed by
 the walker.
 
+Each handle also has a fragment error flag, cleared at open and set by a
+close with ``crc_error`` or ``length_error`` while the handle is open. It is
+read with the received mask, so the close record's status covers exactly the
+received ports, as the trailer that the output builds from their descriptors
+does. An assertion in the output compares the two at the trailer.
+
 A header of an ID-ordered class in data-driven mode that opens an event
 older than its class's newest opened ID is an out-of-order open. The decide
 stage already compares every miss with that ID, so it marks the open record
