@@ -271,6 +271,10 @@ module tb_evb_top;
     if (errors >= MaxErrors && !finishing) end_test("stopped early");
   endfunction
 
+  // Figure misses
+  int figure_misses;
+  string figure_missed;
+
   // Keep string choices out of the conditional operator, which Verilator
   // pads to the longer literal.
   function automatic void end_test(string reason);
@@ -291,6 +295,8 @@ module tb_evb_top;
     $display(
         "SUMMARY test=%s seed=%0d cycles=%0d fragments=%0d accepts=%0d events=%0d records=%0d errors=%0d%s",
         test_name, seed, cycle, frags_in, accepts_in, events_out, records_seen, errors, suffix);
+    if (figure_misses == 0) figure_missed = "-";
+    $display("MISSES figures=%0d names=%s", figure_misses, figure_missed);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1349,7 +1355,12 @@ module tb_evb_top;
     if (whole)
       $display("FIGURE %s %0d %s %s", name, longint'(value), target, pass ? "PASS" : "FAIL");
     else $display("FIGURE %s %0.4f %s %s", name, value, target, pass ? "PASS" : "FAIL");
-    if (!pass) tb_fail($sformatf("%s misses its target (%s)", name, target));
+    if (!pass) begin
+      if (figure_misses > 0) figure_missed = {figure_missed, ","};
+      figure_missed = {figure_missed, name};
+      figure_misses++;
+      tb_fail($sformatf("%s misses its target (%s)", name, target));
+    end
   endfunction
 
   `include "tb_evb_tests.svh"
