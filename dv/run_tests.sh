@@ -6,10 +6,14 @@
 #
 # Each FOLDER holds files.f and tests.list. A tests.list line is
 #   NAME TOP SEED [PLUSARGS...]
-# or "-f LIST", which takes the lines of another list.
-# and a test passes only if the simulator exits with 0, the log holds the
-# testbench's "TEST PASSED" line and no "TEST FAILED" line. Tests named in
-# dv/known_issues.list still run, but their failures do not fail the run.
+# or "-f LIST", which takes the lines of another list. A test passes only if
+# the simulator exits with 0 and the log holds the testbench's "TEST PASSED"
+# line and no "TEST FAILED" line.
+#
+# A failing test named in dv/known_issues.list is reported as KNOWN, and does
+# not fail the run, only when every error of its log is the miss of a figure
+# that the figure= field of its line names. Any other error, a time-out, a
+# compile failure or a line without that field fails the test.
 set -u
 
 wrapper=
@@ -57,12 +61,21 @@ run_one() {
         verdict=PASS; reason=""
     fi
 
-    # Look the test up in the known issues
-    if is_known "$unit" "$name"; then
-        if [[ $verdict == FAIL ]]; then
-            verdict=KNOWN
-        else
+    # Excuse a listed test only for the figures its line names
+    local listed figures excuse=
+    if listed=$(known_figures "$unit" "$name"); then
+        figures=${listed#listed}
+        figures=${figures# }
+        if [[ $verdict == PASS ]]; then
             reason="passes but is listed as a known issue"
+        elif [[ -z $figures ]]; then
+            reason="$reason, listed but its line names no figure"
+        elif [[ $reason == "simulator exit 1" || $reason == "TEST FAILED in log" ]] &&
+            excuse=$(check_figures "$log" "$figures" "$status"); then
+            verdict=KNOWN
+            reason="misses $excuse as listed"
+        else
+            reason="$reason, not excused${excuse:+: $excuse}"
         fi
     fi
 
@@ -83,10 +96,117 @@ expand_tests() {
     done < "$1"
 }
 
-is_known() {
+# Print "listed" and the figure names of a test's known-issues line, or fail
+# when the test is not listed
+known_figures() {
     [[ -f $known_list ]] || return 1
-    awk -v a="$1/$2" -v b="$2" '$1 == a || $1 == b { found = 1 } END { exit !found }' \
-        "$known_list"
+    awk -v a="$1/$2" -v b="$2" '
+        $1 == a || $1 == b {
+            found = 1
+            if ($2 ~ /^figure=./) figures = substr($2, 8)
+        }
+        END {
+            if (found) print "listed", figures
+            exit !found
+        }' "$known_list"
+}
+
+# Check that a failed log holds no error but the misses of the named figures
+# (a comma-separated list). Print the missed figures, or the reason for
+# refusing and fail.
+#
+# The testbench counts every error in SUMMARY and every figure miss in MISSES,
+# prints a FIGURE line ending in FAIL and an ERROR line for each miss, and
+# raises one simulator error of its own at the end. Any other simulator error
+# message is an assertion or a runtime fault. Verilator stops at its first
+# error and follows it with a "$stop" line, which is allowed after that one.
+check_figures() {
+    awk -v allowed="$2" -v status="$3" '
+        function refuse(why) {
+            if (reason == "") reason = why
+        }
+        BEGIN {
+            count = split(allowed, list, ",")
+            for (i = 1; i <= count; i++) named[list[i]] = 1
+        }
+
+        # Collect the summary lines
+        /^TEST PASSED$/ { passed++ }
+        /^TEST FAILED$/ { failed++ }
+        /^SUMMARY / {
+            summaries++
+            summary_test = $2
+            sub(/^test=/, "", summary_test)
+            summary_errors = $NF
+            if (summary_errors !~ /^errors=[0-9]+$/) refuse("the test ended early: " $0)
+            sub(/^errors=/, "", summary_errors)
+        }
+        /^MISSES / {
+            misses_lines++
+            missed_count = $2
+            sub(/^figures=/, "", missed_count)
+            missed_names = $3
+            sub(/^names=/, "", missed_names)
+        }
+
+        # Collect the figure misses and every other error of the testbench
+        /^FIGURE / && $NF == "FAIL" {
+            figure_fails++
+            if (!($2 in named)) refuse("figure " $2 " is missed but not listed")
+        }
+        /^\[[^ ]*\] [^ ]+: ERROR / {
+            text = $0
+            sub(/^\[[^ ]*\] [^ ]+: ERROR /, "", text)
+            split(text, words, " ")
+            if (index(text, words[1] " misses its target (") == 1 && (words[1] in named))
+                figure_errors++
+            else
+                refuse("ERROR " text)
+        }
+
+        # Collect the simulator errors
+        tolower($0) ~ /^(\[[^ ]*\] )?%?(error|fatal)([: ]|$)/ {
+            simulator_errors++
+            error_text[simulator_errors] = $0
+            error_line[simulator_errors] = NR
+        }
+
+        END {
+            # Allow the closing error of the testbench alone
+            closing = 0
+            for (i = 1; i <= simulator_errors; i++) {
+                if (!closing && summaries == 1 &&
+                    index(error_text[i], summary_test " failed with " summary_errors " errors")) {
+                    closing = i
+                } else if (closing && i == closing + 1 && error_line[i] == error_line[closing] + 1 &&
+                           index(error_text[i], "$stop")) {
+                    continue
+                } else {
+                    refuse("simulator error: " error_text[i])
+                }
+            }
+
+            if (passed || failed != 1) refuse("no single TEST FAILED line")
+            else if (summaries != 1) refuse("no single SUMMARY line")
+            else if (misses_lines != 1) refuse("no single MISSES line")
+            else if (summary_errors + 0 == 0) refuse("no error counted")
+            else if (missed_count + 0 != summary_errors + 0)
+                refuse(summary_errors " errors against " missed_count " figure misses")
+            else if (figure_fails + 0 != summary_errors + 0 || figure_errors + 0 != summary_errors + 0)
+                refuse(figure_fails " failed figures and " figure_errors " miss errors against " \
+                       summary_errors " errors")
+            else if (status != 0 && !closing) refuse("simulator exit " status " without the closing error")
+            count = split(missed_names, list, ",")
+            if (count != missed_count + 0) refuse("MISSES names " count " figures against " missed_count)
+            for (i = 1; i <= count; i++) {
+                if (!(list[i] in named)) refuse("figure " list[i] " is missed but not listed")
+            }
+            if (reason != "") {
+                print reason
+                exit 1
+            }
+            print missed_names
+        }' "$1"
 }
 
 # Compile one folder for one top
