@@ -19,7 +19,10 @@ set -u
 wrapper=
 out_dir=build/test
 jobs=$(nproc)
-test_timeout=${TEST_TIMEOUT:-600}
+# The longest tests run 200,000 cycles at the full build and take up to about
+# 500 s on a loaded machine, so the wall-clock limit sits well above that. A
+# hang inside a test ends earlier, at the testbench's own cycle watchdog.
+test_timeout=${TEST_TIMEOUT:-1500}
 known_list=dv/known_issues.list
 
 # Run one test, print its result and record it
