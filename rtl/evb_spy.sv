@@ -82,6 +82,7 @@ module evb_spy
   logic                             timed_out;
   logic                             take_request;
   logic                             refuse_request;
+  logic                             released;
   logic                             abort;
 
   // Answer
@@ -313,10 +314,13 @@ module evb_spy
   assign walk_start    = step_walk_start && !abort;
   assign walk_next     = step_walk_next && !abort;
 
-  // Give up at the wait limit, or when a freeze replaces the event under a request
+  // Give up at the wait limit, when a freeze replaces the event under a request, or when a
+  // release ends the freeze. A request taken in the cycle of the release pulse sees frozen_i
+  // still high, and the cells of the event can be freed and reused from the next cycle.
   assign limit_reached = state_q != StateIdle && timer_q == LastDecision;
   assign timed_out     = limit_reached && !step_answer;
-  assign abort         = freeze_valid_i || timed_out;
+  assign released      = state_q != StateIdle && !frozen_i;
+  assign abort         = freeze_valid_i || timed_out || released;
 
   // Request state and the wait timer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,6 +533,7 @@ module evb_spy
   // Check the requests and their answers
   `EVB_ASSERT(OneRequestAtATime, req_valid_i |-> state_q == StateIdle)
   `EVB_ASSERT(AnswerPulse, rsp_valid_o |=> !rsp_valid_o)
+  `EVB_ASSERT(ReleaseEndsRequest, released |=> rsp_valid_o && rsp_o.error && rsp_o.data == '0)
   `EVB_ASSERT(DescReadHeld, desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable
                             (desc_rd_port_o) && $stable(desc_rd_handle_o))
   `EVB_ASSERT(CellReadHeld, rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_o))
@@ -598,5 +603,9 @@ module evb_spy
   `EVB_COVER(DataError, data_arrived && rd_return_i.data_error)
   `EVB_COVER(LimitReached, timed_out)
   `EVB_COVER(RequestWhileNotFrozen, refuse_request)
+  `EVB_COVER(ReleaseInCheck, released && state_q == StateCheck)
+  `EVB_COVER(ReleaseInFetch, released && state_q == StateFetch)
+  `EVB_COVER(ReleaseInWalk, released && state_q == StateWalk)
+  `EVB_COVER(ReleaseOnCachedCell, released && state_q == StateAnswer)
 
 endmodule

@@ -88,7 +88,8 @@ module evb_spy_check
   port_t                       shadow_port_q;
   length_t                     shadow_stored_q;
 
-  // Follow the open request and its age
+  // Follow the open request and its age. A request is served while the event
+  // it was taken for stays frozen, and a release or a new freeze ends that.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= 1'b0;
@@ -106,7 +107,7 @@ module evb_spy_check
       end else if (open_q && (age_q != AgeLimit)) begin
         age_q <= age_q + 1'b1;
       end
-      if (rsp_valid_o || freeze_valid_i) begin
+      if (rsp_valid_o || freeze_valid_i || !frozen_i) begin
         serving_q <= 1'b0;
       end
     end
@@ -224,6 +225,7 @@ module evb_spy_check
   `EVB_PROVE(AnswerOwed, !rsp_valid_o || open_q)
   `EVB_PROVE(AnswerWithinLimit, !open_q || (age_q != AgeLimit) || rsp_valid_o)
   `EVB_PROVE(AnswerOkOnlyFrozen, !rsp_valid_o || rsp_o.error || serving_q)
+  `EVB_PROVE(ErrorReadsZero, !rsp_valid_o || !rsp_o.error || (rsp_o.data == '0))
 
   // Check that reads issue only for a request taken while an event was frozen
   `EVB_PROVE(CellReadOnlyServing, !cell_issue || serving_q)

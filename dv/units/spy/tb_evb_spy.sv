@@ -69,6 +69,7 @@ module tb_evb_spy;
   bit              run_limit;
   bit              run_reset;
   bit              run_sweep;
+  int              num_releases;
 
   // Cell memory and the frozen event
   cell_data_t      cell_mem            [int];
@@ -98,6 +99,7 @@ module tb_evb_spy;
   desc_item_t      pending_descs       [        $];
   bit              block_cells;
   bit              block_descs;
+  bit              held_at_release;
   int              cell_wait;
   int              desc_wait;
 
@@ -118,6 +120,7 @@ module tb_evb_spy;
   int              data_errors_met;
   int              timeouts;
   int              port_changes;
+  int              release_steps       [string];
 
   tb_evb_clock_reset u_clock (
       .clk_o (clk),
@@ -188,7 +191,9 @@ module tb_evb_spy;
         if (rd.keep !== 1'b1 || rd.cls !== event_rec.cls) begin
           fail($sformatf("cell read %h with keep %b class %0d", rd.addr, rd.keep, rd.cls));
         end
-        if (!frozen) begin
+        if (!frozen && held_at_release) begin
+          held_at_release = 1'b0;
+        end else if (!frozen) begin
           fail($sformatf("cell read %h while no event is frozen", rd.addr));
         end
         if (stale_reads > 0) begin
@@ -816,6 +821,112 @@ module tb_evb_spy;
     spy_request(SpyOpData, long_port(), 0);
   endtask
 
+  // Release the freeze while a request is under way, in each step of it in turn or after a
+  // random delay
+  task automatic release_requests(int count);
+    string steps[5] = '{"StateCheck", "StateFetch", "StateWalk", "StateData", "StateAnswer"};
+    $display("phase: releases during requests");
+    for (int n = 0; n < count; n++) begin
+      int port;
+      int word;
+      int delay;
+      int latency;
+      int pick;
+      bit error;
+      word_t data;
+      spy_op_e op;
+      string step;
+      string target;
+
+      // Freeze a new event, and sometimes read a cell of it first
+      freeze_long_event();
+      port = long_port();
+      word = $urandom_range(0, frag_words[port].size() - 1);
+      if ($urandom_range(0, 1) == 1) begin
+        spy_request(SpyOpData, port, word);
+      end
+
+      // Ask for the same cell, a word further on or behind, or a descriptor word
+      op   = SpyOpData;
+      pick = random_pct();
+      if (pick < 25) begin
+        word = (word & ~(CellWords - 1)) | $urandom_range(0, CellWords - 1);
+      end else if (pick < 80) begin
+        word = $urandom_range(0, frag_words[port].size() - 1);
+      end else if (pick < 90) begin
+        op = SpyOpLength;
+      end else begin
+        op = SpyOpInfo;
+      end
+      word   = word % (1 << SpyWordW);
+      delay  = (random_pct() < 50) ? $urandom_range(0, 3) : $urandom_range(4, 80);
+      target = (n % 2 == 0) ? steps[(n/2)%5] : "";
+
+      // Send the request and end the freeze after the delay
+      check_reads = 1'b0;
+      predict(op, port, word, error, data);
+      @(negedge clk);
+      req_valid = 1'b1;
+      req.op = op;
+      req.port = SpySelectW'(port);
+      req.word = SpyWordW'(word);
+      @(negedge clk);
+      req_valid = 1'b0;
+      latency = 1;
+      for (int d = 0; !rsp_valid && (target == "" ? d < delay : dut.state_q.name() != target);
+           d++) begin
+        @(negedge clk);
+        latency++;
+      end
+      checks++;
+      requests_done++;
+      if (rsp_valid) begin
+        if (rsp.error !== error || rsp.data !== data) begin
+          fail($sformatf("answer %h error %b before the release, expected %h error %b", rsp.data,
+                         rsp.error, data, error));
+        end
+        step = "answered";
+      end else begin
+        step = dut.state_q.name();
+        held_at_release = rd_valid;
+        frozen = 1'b0;
+        model_frozen = 1'b0;
+        @(negedge clk);
+        if (!rsp_valid || rsp.error !== 1'b1 || rsp.data !== '0) begin
+          fail($sformatf("request in %s after %0d cycles answered %b %h error %b at the release",
+                         step, latency, rsp_valid, rsp.data, rsp.error));
+        end
+        error_answers++;
+      end
+      if (!release_steps.exists(step)) begin
+        release_steps[step] = 0;
+      end
+      release_steps[step]++;
+
+      // Let the reads of the request return before the next freeze
+      while (rd_valid || desc_rd_valid || pending_returns.size() > 0 || pending_descs.size() > 0) begin
+        @(negedge clk);
+      end
+      repeat (2) @(negedge clk);
+      held_at_release = 1'b0;
+      check_reads = 1'b1;
+    end
+
+    foreach (release_steps[name]) begin
+      $display("  released in %s: %0d", name, release_steps[name]);
+    end
+    foreach (steps[k]) begin
+      checks++;
+      if (!release_steps.exists(steps[k])) begin
+        fail($sformatf("no release met a request in %s", steps[k]));
+      end
+    end
+
+    // Reads of the next event are answered as before
+    freeze_event();
+    random_requests(50);
+  endtask
+
   function automatic void finish_test();
     $display("summary: %0d checks, %0d errors", checks, errors);
     $display("  requests %0d, data words %0d, error answers %0d", requests_done, data_answers,
@@ -845,6 +956,7 @@ module tb_evb_spy;
     run_limit = $test$plusargs("limit");
     run_reset = $test$plusargs("reset");
     run_sweep = $test$plusargs("sweep");
+    if (!$value$plusargs("releases=%d", num_releases)) num_releases = 0;
     void'($urandom(seed));
     $display("tb_evb_spy: seed %0d, %0d freezes of %0d requests, grant %0d%%/%0d%%", seed,
              num_freezes, num_requests, grant_pct, desc_grant_pct);
@@ -865,6 +977,7 @@ module tb_evb_spy;
     stale_descs = 0;
     block_cells = 1'b0;
     block_descs = 1'b0;
+    held_at_release = 1'b0;
     model_frozen = 1'b0;
     model_flags = '0;
     event_rec = '0;
@@ -896,6 +1009,9 @@ module tb_evb_spy;
     end
     if (run_reset) begin
       reset_in_walk();
+    end
+    if (num_releases > 0) begin
+      release_requests(num_releases);
     end
 
     repeat (20) @(negedge clk);
