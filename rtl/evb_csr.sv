@@ -153,6 +153,7 @@ module evb_csr
   logic spy_arm_q;
   logic spy_disarm_q;
   logic spy_unfreeze_q;
+  logic spy_frozen_view;
   logic spy_frozen_setup_q;
   spy_mode_e spy_mode_q;
   event_id_t spy_match_q;
@@ -229,7 +230,7 @@ module evb_csr
     spy_word[RegSpyCtrl[5:2]][SpyCtrlModeLow+:2] = spy_mode_q;
     spy_word[RegSpyMatch[5:2]] = spy_match_q;
     spy_word[RegSpyStatus[5:2]][SpyStatusArmed] = spy_armed_i;
-    spy_word[RegSpyStatus[5:2]][SpyStatusFrozen] = spy_frozen_i;
+    spy_word[RegSpyStatus[5:2]][SpyStatusFrozen] = spy_frozen_view;
     spy_word[RegSpyStatus[5:2]][SpyStatusDataError] = spy_flags_i.data_error;
     spy_word[RegSpyStatus[5:2]][SpyStatusLinkError] = spy_flags_i.link_error;
     spy_word[RegSpyStatus[5:2]][SpyStatusTimeout] = spy_flags_i.timeout;
@@ -451,6 +452,11 @@ module evb_csr
     end
   end
 
+  // Show FROZEN clear while the release pulse is out. The freeze ends at the
+  // end of that cycle, and a freeze that follows could otherwise be released
+  // by a second release set up in it.
+  assign spy_frozen_view = spy_frozen_i && !spy_unfreeze_q;
+
   // Judge a release on FROZEN as a read in its place would show it, from the
   // setup phase. A release written just before the freeze shows up would
   // otherwise end a freeze that software has not seen.
@@ -458,7 +464,7 @@ module evb_csr
     if (!rst_ni) begin
       spy_frozen_setup_q <= 1'b0;
     end else if (setup) begin
-      spy_frozen_setup_q <= spy_frozen_i;
+      spy_frozen_setup_q <= spy_frozen_view;
     end
   end
 

@@ -246,6 +246,22 @@ module tb_evb_csr;
     end
   end
 
+  // End the freeze at the end of each release pulse, as the scheduler does, and
+  // freeze the next event in the cycle after that when asked to
+  bit follow_release = 1'b0;
+  bit freeze_after_release = 1'b0;
+  bit freeze_next = 1'b0;
+
+  always @(posedge clk) begin
+    if (follow_release && spy_ctrl.unfreeze) begin
+      spy_frozen <= 1'b0;
+      freeze_next = freeze_after_release;
+    end else if (freeze_next) begin
+      spy_frozen <= 1'b1;
+      freeze_next = 1'b0;
+    end
+  end
+
   // Count the spy command pulses; each lasts one cycle
   always @(posedge clk) begin
     static spy_ctrl_t last_ctrl;
@@ -2054,6 +2070,43 @@ module tb_evb_csr;
     spy_word_model   = 0;
   endtask
 
+  // Transfers set up in the cycle of a release pulse see FROZEN clear, so a
+  // second release ends no freeze that follows the first
+  task automatic test_spy_release();
+    logic [31:0] data;
+    bit error;
+    int unfreezes;
+    $display("tb_evb_csr: transfers set up in the cycle of a release");
+    @(negedge clk);
+    spy_frozen = 1'b1;
+    follow_release = 1'b1;
+    unfreezes = unfreeze_pulses;
+    apb_write(12'h080, 32'h4, 4'hF, 1'b0);
+    apb_read(12'h088, data, error);
+    expect_equal("FROZEN read in the release pulse cycle", data[1], 0);
+    expect_equal("FROZEN after the release", spy_frozen, 0);
+    read_expect(12'h088, spy_expected(12'h088), "SPY_STATUS after the release");
+
+    $display("tb_evb_csr: a second release, and a freeze right after the first");
+    @(negedge clk);
+    spy_frozen = 1'b1;
+    freeze_after_release = 1'b1;
+    apb_write(12'h080, 32'h4, 4'hF, 1'b0);
+    apb_write(12'h080, 32'h4, 4'hF, 1'b0);
+    repeat (3) @(posedge clk);
+    expect_equal("release pulses of two releases around a freeze",
+                 unfreeze_pulses - unfreezes, 2);
+    expect_equal("FROZEN of the event frozen after the first release", spy_frozen, 1);
+
+    $display("tb_evb_csr: a release of the new freeze once FROZEN reads set");
+    freeze_after_release = 1'b0;
+    apb_write(12'h080, 32'h4, 4'hF, 1'b0);
+    repeat (3) @(posedge clk);
+    expect_equal("release pulses after the third release", unfreeze_pulses - unfreezes, 3);
+    expect_equal("FROZEN after the third release", spy_frozen, 0);
+    follow_release = 1'b0;
+  endtask
+
   task automatic test_spy();
     test_spy_registers(200);
     test_spy_reads(300);
@@ -2061,6 +2114,7 @@ module tb_evb_csr;
     test_spy_cells();
     test_spy_misses();
     test_spy_interrupt();
+    test_spy_release();
   endtask
 
   // Leak check pulses once on each entry to drained
