@@ -27,7 +27,10 @@ module evb_accept_queue
     output logic       decide_valid_o,
     output trig_word_t decide_o,
     input  logic       wait_i,
-    input  logic       processed_i
+    input  logic       processed_i,
+
+    // No accept buffered or in the stages
+    output logic idle_o
 );
 
   typedef struct packed {
@@ -95,10 +98,13 @@ module evb_accept_queue
   assign compare_id_o = stage_3_q.trig.event_id;
   assign decide_valid_o = stage_4_q.valid && !squash_q;
   assign decide_o = stage_4_q.trig;
+  assign idle_o = count_q == '0;
 
   `EVB_ASSERT(AcceptBufferBound, count_q <= AcceptCountW'(AcceptSlots))
   `EVB_ASSERT(AcceptIssuedBound, issued_q <= count_q)
   `EVB_ASSERT(TrigHeld, trig_valid_i && !trig_ready_o |=> trig_valid_i && $stable(trig_i))
   `EVB_ASSERT(DecidedWasBuffered, processed_i |-> decide_valid_o && count_q != '0)
+  `EVB_ASSERT(TakenNotIdle, push |=> !idle_o)
+  `EVB_ASSERT(IdleNothingDecided, idle_o |-> !decide_valid_o)
 
 endmodule

@@ -23,6 +23,7 @@ module evb_event_table
     input  trig_word_t  trig_i,
     output logic        trig_ready_o,
     output wake_count_t accept_count_o,
+    output logic        accepts_idle_o,
 
     // Admission
     input  logic        [    NumClasses-1:0] admit_ok_i,
@@ -184,6 +185,7 @@ module evb_event_table
       .trig_i              (trig_i),
       .trig_ready_o        (trig_ready_o),
       .accept_count_o      (accept_count_o),
+      .accepts_idle_o      (accepts_idle_o),
       .admit_ok_i          (admit_ok_i),
       .release_count_i     (release_count_i),
       .out_of_order_freed_i(out_of_order_freed_i),
@@ -475,6 +477,7 @@ module evb_event_table
 
   // Interface checks
   `EVB_ASSERT(NoErrorOverflow, !err_overflow)
+  `EVB_ASSERT(OpenedHandleCounted, $past(pool_pop) |-> free_handles != handle_count_t'(NumHandles))
   `EVB_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
   `EVB_ASSERT_KNOWN(ClosedValidKnown, closed_valid_o)
   `EVB_ASSERT_KNOWN(CompleteKnown, complete_o)

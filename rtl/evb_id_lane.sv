@@ -26,6 +26,7 @@ module evb_id_lane
     input  trig_word_t  trig_i,
     output logic        trig_ready_o,
     output wake_count_t accept_count_o,
+    output logic        accepts_idle_o,
 
     // Admission inputs
     input logic        [NumClasses-1:0] admit_ok_i,
@@ -293,7 +294,8 @@ module evb_id_lane
       .decide_valid_o(accept_valid),
       .decide_o      (accept_decide),
       .wait_i        (accept_wait),
-      .processed_i   (accept_processed)
+      .processed_i   (accept_processed),
+      .idle_o        (accepts_idle_o)
   );
 
   evb_id_lookup #(
@@ -707,6 +709,7 @@ module evb_id_lane
       OpenSetInTime,
       (trigger_mode ? accept_valid : header_valid) |-> open_set_select == NumSets'(1) << open_set)
   `EVB_ASSERT(OneHeaderRecord, !(header_orphan && header_out_of_window))
+
   `EVB_ASSERT(
       WindowInRange,
       cfg_i.invalid || (cfg_i.id_window != '0 && cfg_i.id_window <= id_window_t'(IdWindowMax)))

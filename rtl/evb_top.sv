@@ -127,6 +127,7 @@ module evb_top
 
   // Event table, admission and close commit
   wake_count_t accept_count;
+  logic accepts_idle;
   wake_count_t release_count;
   logic [NumClasses-1:0] admit_ok;
   logic hold_valid;
@@ -448,6 +449,7 @@ module evb_top
       .trig_i                (trig_word_t'(trig_data)),
       .trig_ready_o          (trig_ready),
       .accept_count_o        (accept_count),
+      .accepts_idle_o        (accepts_idle),
       .admit_ok_i            (admit_ok),
       .hold_valid_o          (hold_valid),
       .hold_cls_o            (hold_cls),
@@ -635,7 +637,8 @@ module evb_top
 
   // A transfer taken this cycle counts against drained at once, so a load of
   // the active configuration never lands in the middle of a fragment
-  // that was accepted in the same cycle.
+  // that was accepted in the same cycle. An accept stays counted in the
+  // event table's queue until its open, and from then on in the free handles.
   evb_csr u_csr (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -656,7 +659,7 @@ module evb_top
       .stats_clear_o     (stats_clear),
       .free_handles_i    (free_handles),
       .in_fragment_i     (in_fragment | (frag_tvalid_i & frag_tready_o)),
-      .trig_fifo_empty_i (trig_empty && !(trig_tvalid_i && trig_tready_o)),
+      .trig_fifo_empty_i (trig_empty && accepts_idle && !(trig_tvalid_i && trig_tready_o)),
       .egress_idle_i     (egress_idle),
       .walker_idle_i     (walker_idle),
       .alloc_idle_i      (alloc_idle),

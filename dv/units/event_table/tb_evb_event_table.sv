@@ -64,6 +64,7 @@ module tb_evb_event_table;
   logic [NumErrorSlots-1:0] err_valid;
   error_rec_t [NumErrorSlots-1:0] err;
   handle_count_t free_handles;
+  logic accepts_idle;
   cam_count_t cam_used;
   table_stat_t stat;
 
@@ -81,6 +82,7 @@ module tb_evb_event_table;
       .trig_i                (trig),
       .trig_ready_o          (trig_ready),
       .accept_count_o        (accept_count),
+      .accepts_idle_o        (accepts_idle),
       .admit_ok_i            (admit_ok),
       .hold_valid_o          (hold_valid),
       .hold_cls_o            (hold_cls),
@@ -1437,6 +1439,15 @@ module tb_evb_event_table;
       fail("open without an accept");
     end
     accept_now = 1'b0;
+
+    // Count every accept from its transfer until its open holds a handle
+    if (accepts_idle !== (trig_sent.size() == 0)) begin
+      fail($sformatf("accepts idle %b with %0d accepts taken and not decided", accepts_idle,
+                     trig_sent.size()));
+    end
+    if (open_valid && free_handles == handle_count_t'(H)) begin
+      fail("event opened while every handle reads free");
+    end
 
     // Accept count against the model
     // Causes that meet in one cycle may count once, so the model takes the count of such a cycle.

@@ -778,6 +778,38 @@ task automatic test_tomb_refused();
   end
 endtask
 
+// Trigger-driven mode: an accept is counted from its transfer until its open, also while it
+// waits for space
+task automatic test_accept_idle();
+  int opened;
+  $display("accept_idle: a lossless accept waiting for space is not idle");
+  tomb_config(ModeTrigger);
+  tomb_fresh_run();
+  opened = total_opened();
+
+  // Open one event first, because the model counts the wake-up of the first ID of a run only
+  // when its accept is decided
+  send_accept(32'd299, 0);
+  wait_cycles(20);
+  if (total_opened() != opened + 1) fail("accept 299 not opened");
+  admit_next = 4'b1110;
+  send_accept(32'd300, 0);
+  for (int n = 0; n < 60; n++) begin
+    @(negedge clk);
+    if (n > 2 && accepts_idle) fail("waiting accept 300 reads idle");
+  end
+  if (total_opened() != opened + 1) fail("accept 300 opened without space");
+  admit_next = '1;
+  wait_cycles(20);
+  if (total_opened() != opened + 2) fail("accept 300 not opened once space allows");
+  if (!accepts_idle) fail("accept queue not idle after the open");
+
+  $display("accept_idle: accepts back to back, decided in turn");
+  for (int n = 0; n < 6; n++) send_accept(32'd310 + n, n % 3);
+  wait_cycles(40);
+  if (total_opened() != opened + 8) fail("accepts 310 to 315 not opened");
+endtask
+
 // Forgotten tombstones: the returning ID opens once, and a back-to-back header joins it
 task automatic test_tomb_stale();
   event_id_t x;
@@ -1095,6 +1127,7 @@ task automatic run_test();
     "tomb_close_race": test_tomb_close_race();
     "tomb_close_race_trigger": test_tomb_close_race_trigger();
     "tomb_refused": test_tomb_refused();
+    "accept_idle": test_accept_idle();
     "tomb_stale": test_tomb_stale();
     "tomb_stale_trigger": test_tomb_stale_trigger();
     "tomb_class_field": test_tomb_class_field();
