@@ -530,7 +530,7 @@ module evb_id_lane
   assign seen_id_o = trigger_mode ? accept_decide.event_id : header_4_q.hdr.event_id;
   assign processed_valid_o = accept_processed && trigger_mode;
   assign processed_id_o = accept_decide.event_id;
-  assign accepted_valid_o = accept_open;
+  assign accepted_valid_o = accept_open || accept_drop_event;
   assign accepted_cls_o = accept_decide.cls;
   assign accepted_id_o = accept_decide.event_id;
   assign opened_valid_o = header_open;
@@ -713,5 +713,31 @@ module evb_id_lane
   `EVB_ASSERT(
       WindowInRange,
       cfg_i.invalid || (cfg_i.id_window != '0 && cfg_i.id_window <= id_window_t'(IdWindowMax)))
+
+`ifndef SYNTHESIS
+  // Check the newest accepted ID after an open or a lossy refusal
+  logic moved_q;
+  class_t moved_cls_q;
+  event_id_t moved_id_q;
+  logic newest_moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= 1'b0;
+      moved_cls_q <= '0;
+      moved_id_q <= '0;
+    end else begin
+      moved_q <= (accept_open || accept_drop_event) && !clear_i;
+      moved_cls_q <= accept_decide.cls;
+      moved_id_q <= accept_decide.event_id;
+    end
+  end
+
+  assign newest_moved = newest_accepted_i[moved_cls_q].valid && !id_newer(
+      moved_id_q, newest_accepted_i[moved_cls_q].id
+  );
+
+  `EVB_ASSERT(AcceptMovesNewest, moved_q |-> newest_moved)
+`endif
 
 endmodule

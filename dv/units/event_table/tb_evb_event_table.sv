@@ -1080,6 +1080,7 @@ module tb_evb_event_table;
         exp_refused[c]++;
         tomb_drop(c, word.event_id);
         advance(watermark[c], word.event_id);
+        advance(newest_accepted[c], word.event_id);
       end else begin
         fail({what, ": lossless accept processed without an open"});
       end

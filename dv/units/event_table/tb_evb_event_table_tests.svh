@@ -778,6 +778,47 @@ task automatic test_tomb_refused();
   end
 endtask
 
+// Trigger-driven mode: a lossy refusal for space moves the newest accepted ID of its class
+task automatic test_trigger_refused();
+  int opened;
+  int rejected;
+  int refused;
+  $display("trigger_refused: older accepts after a lossy refusal are rejected");
+  tomb_config(ModeTrigger);
+  tomb_fresh_run();
+  opened = total_opened();
+  rejected = total_rejected();
+  refused = got_refused[3];
+  admit_next = 4'b0111;
+  send_accept(32'd200, 3);
+  wait_cycles(40);
+  if (got_refused[3] != refused + 1) fail("accept 200 of class 3 not refused for space");
+
+  $display("trigger_refused: an older accept while space is still short");
+  send_accept(32'd150, 3);
+  wait_cycles(40);
+  if (got_refused[3] != refused + 1) fail("older accept 150 refused, not rejected");
+  if (total_rejected() != rejected + 1) fail("older accept 150 not rejected");
+
+  $display("trigger_refused: an older accept once space allows");
+  admit_next = '1;
+  send_accept(32'd120, 3);
+  wait_cycles(40);
+  if (total_rejected() != rejected + 2) fail("older accept 120 not rejected");
+  if (total_opened() != opened) fail("older accept 120 opened");
+
+  $display("trigger_refused: a newer refusal moves the ID again");
+  admit_next = 4'b0111;
+  send_accept(32'd210, 3);
+  wait_cycles(40);
+  admit_next = '1;
+  send_accept(32'd205, 3);
+  wait_cycles(40);
+  if (got_refused[3] != refused + 2) fail("accept 210 of class 3 not refused for space");
+  if (total_rejected() != rejected + 3) fail("older accept 205 not rejected");
+  if (total_opened() != opened) fail("older accept 205 opened");
+endtask
+
 // Trigger-driven mode: an accept is counted from its transfer until its open, also while it
 // waits for space
 task automatic test_accept_idle();
@@ -1127,6 +1168,7 @@ task automatic run_test();
     "tomb_close_race": test_tomb_close_race();
     "tomb_close_race_trigger": test_tomb_close_race_trigger();
     "tomb_refused": test_tomb_refused();
+    "trigger_refused": test_trigger_refused();
     "accept_idle": test_accept_idle();
     "tomb_stale": test_tomb_stale();
     "tomb_stale_trigger": test_tomb_stale_trigger();
