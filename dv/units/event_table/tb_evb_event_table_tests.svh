@@ -865,6 +865,79 @@ task automatic test_tomb_refused();
   end
 endtask
 
+// Trigger-driven mode: a lossy refusal for space moves the newest accepted ID of its class
+task automatic test_trigger_refused();
+  int opened;
+  int rejected;
+  int refused;
+  $display("trigger_refused: older accepts after a lossy refusal are rejected");
+  tomb_config(ModeTrigger);
+  tomb_fresh_run();
+  opened = total_opened();
+  rejected = total_rejected();
+  refused = got_refused[3];
+  admit_next = 4'b0111;
+  send_accept(32'd200, 3);
+  wait_cycles(40);
+  if (got_refused[3] != refused + 1) fail("accept 200 of class 3 not refused for space");
+
+  $display("trigger_refused: an older accept while space is still short");
+  send_accept(32'd150, 3);
+  wait_cycles(40);
+  if (got_refused[3] != refused + 1) fail("older accept 150 refused, not rejected");
+  if (total_rejected() != rejected + 1) fail("older accept 150 not rejected");
+
+  $display("trigger_refused: an older accept once space allows");
+  admit_next = '1;
+  send_accept(32'd120, 3);
+  wait_cycles(40);
+  if (total_rejected() != rejected + 2) fail("older accept 120 not rejected");
+  if (total_opened() != opened) fail("older accept 120 opened");
+
+  $display("trigger_refused: a newer refusal moves the ID again");
+  admit_next = 4'b0111;
+  send_accept(32'd210, 3);
+  wait_cycles(40);
+  admit_next = '1;
+  send_accept(32'd205, 3);
+  wait_cycles(40);
+  if (got_refused[3] != refused + 2) fail("accept 210 of class 3 not refused for space");
+  if (total_rejected() != rejected + 3) fail("older accept 205 not rejected");
+  if (total_opened() != opened) fail("older accept 205 opened");
+endtask
+
+// Trigger-driven mode: an accept is counted from its transfer until its open, also while it
+// waits for space
+task automatic test_accept_idle();
+  int opened;
+  $display("accept_idle: a lossless accept waiting for space is not idle");
+  tomb_config(ModeTrigger);
+  tomb_fresh_run();
+  opened = total_opened();
+
+  // Open one event first, because the model counts the wake-up of the first ID of a run only
+  // when its accept is decided
+  send_accept(32'd299, 0);
+  wait_cycles(20);
+  if (total_opened() != opened + 1) fail("accept 299 not opened");
+  admit_next = 4'b1110;
+  send_accept(32'd300, 0);
+  for (int n = 0; n < 60; n++) begin
+    @(negedge clk);
+    if (n > 2 && accepts_idle) fail("waiting accept 300 reads idle");
+  end
+  if (total_opened() != opened + 1) fail("accept 300 opened without space");
+  admit_next = '1;
+  wait_cycles(20);
+  if (total_opened() != opened + 2) fail("accept 300 not opened once space allows");
+  if (!accepts_idle) fail("accept queue not idle after the open");
+
+  $display("accept_idle: accepts back to back, decided in turn");
+  for (int n = 0; n < 6; n++) send_accept(32'd310 + n, n % 3);
+  wait_cycles(40);
+  if (total_opened() != opened + 8) fail("accepts 310 to 315 not opened");
+endtask
+
 // Forgotten tombstones: the returning ID opens once, and a back-to-back header joins it
 task automatic test_tomb_stale();
   event_id_t x;
@@ -1183,6 +1256,8 @@ task automatic run_test();
     "tomb_close_race": test_tomb_close_race();
     "tomb_close_race_trigger": test_tomb_close_race_trigger();
     "tomb_refused": test_tomb_refused();
+    "trigger_refused": test_trigger_refused();
+    "accept_idle": test_accept_idle();
     "tomb_stale": test_tomb_stale();
     "tomb_stale_trigger": test_tomb_stale_trigger();
     "tomb_class_field": test_tomb_class_field();
