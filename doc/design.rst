@@ -241,7 +241,9 @@ The lane is split into these modules:
        entries, and the correction by the table write.
    * - ``evb_accept_queue``
      - Four-entry accept buffer, issue and re-issue of an accept that waits,
-       accept stages.
+       accept stages. The buffer's idle flag enters the drained check, so a
+       queued accept counts as in flight until its open takes a handle or it
+       is rejected.
    * - ``evb_open_space``
      - Way or overflow entry for an open, reserves of handles, overflow
        entries and places for the enabled lossless classes, out-of-order
@@ -911,8 +913,9 @@ the same six-cycle pipeline, tagged as the spy's, and are checked and
 counted for ECC with the others.
 
 The wait limit runs in ``evb_spy`` from the cycle the register access starts.
-A request that reaches it is answered with an error, the chain places are
-reset to the heads, and a read still in flight is dropped when it returns.
+A request that reaches it, meets a new freeze, or is still open when
+``frozen_i`` falls is answered with an error, the chain places are reset to
+the heads, and a read still in flight is dropped when it returns.
 The registers hold ``pready_o`` low in the access phase of a spy read until
 ``evb_spy`` answers.
 

@@ -1057,7 +1057,9 @@ Release
 
 A write of ``SPY_CTRL`` with ``RELEASE`` set ends the freeze. ``FROZEN``
 clears in the cycle after the write, and from then on the spy's descriptor
-and data reads end with an error. The cells of the event are freed once both
+and data reads end with an error. A read of ``SPY_STATUS`` set up in that
+cycle reads ``FROZEN`` clear, and a ``RELEASE`` write set up in it is
+ignored. The cells of the event are freed once both
 the release and the primary's send are done, in the background, and then
 ``SPY_CHARGED`` falls by the charge. The order of the release and the end of
 the send is free, so the event may still be sent after its release. A
@@ -1148,9 +1150,10 @@ register can be written only while the block is drained. A write while it is
 not drained is rejected: ``pslverr_o`` is high, the register keeps its value,
 ``IRQ_STATUS.CFG_REJECT`` is set and ``CFG_REJECTS`` counts it. The block is
 drained when no event is in flight (a frozen event counts until its cells
-are freed, see `Release`_), no port is inside a fragment, the trigger
-FIFO is empty, and every output, the discard walker and the cell free path
-are idle. Reads of a shadowed register return the written value of its
+are freed, see `Release`_), no port is inside a fragment, no trigger accept
+waits in the trigger FIFO or in the event table before its open or
+rejection, and every output, the discard walker and the cell free path are
+idle. Reads of a shadowed register return the written value of its
 fields. The block uses the active copy, which is loaded from the shadow
 registers in every cycle in which the block is drained. A transfer accepted at any port in the
 same cycle as an accepted shadowed write is processed with the configuration
@@ -1707,8 +1710,10 @@ Requests that meet
    * - Release write and the end of the frozen event's send in the same
        cycle, or in either order
      - The cells are freed after both, and the charge returns then.
-   * - Spy data read after a release write, while the cells are freed
-     - No event is frozen, so the read ends with ``pslverr_o``.
+   * - Spy descriptor or data read set up in the cycle after a release
+       write, or later while the cells are freed
+     - No event is frozen, so the read ends with ``pslverr_o`` and reads
+       zero, whatever step it has reached.
    * - Release write or spy read that meets a freeze
      - Judged on ``FROZEN`` as a read of ``SPY_STATUS`` in its place would
        return it, which is the state before the freeze until ``FROZEN``
