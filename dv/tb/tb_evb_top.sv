@@ -224,6 +224,15 @@ module tb_evb_top;
   logic [31:0] apb_result_data;
   longint apb_done_cycle;
 
+  // Access that follows the current one with no idle cycle between them
+  bit apb_chain;
+  bit apb_chain_write;
+  logic [ApbAddrW-1:0] apb_chain_addr;
+  logic [31:0] apb_chain_data;
+  logic [31:0] apb_chain_first_data;
+  bit apb_chain_first_err;
+  longint apb_chain_first_cycle;
+
   // Access phases of the spy's reads that may wait
   longint spy_access_longest;
   logic [ApbAddrW-1:0] spy_access_longest_addr;
@@ -610,6 +619,7 @@ module tb_evb_top;
       if (apb_phase != 0) begin
         apb_phase = 0;
         apb_request = 1'b0;
+        apb_chain = 1'b0;
         apb_aborted = 1'b1;
         apb_done = 1'b1;
       end
@@ -714,11 +724,29 @@ module tb_evb_top;
                 input_last < cycle - 2) begin
               drained_seen = cycle;
             end
-            psel <= 1'b0;
-            penable <= 1'b0;
-            apb_phase = 0;
-            apb_request = 1'b0;
-            apb_done = 1'b1;
+            if (apb_chain) begin
+              // Keep psel high and start the chained access with its setup phase
+              apb_chain = 1'b0;
+              apb_chain_first_data = prdata;
+              apb_chain_first_err = pslverr;
+              apb_chain_first_cycle = cycle;
+              apb_request_write = apb_chain_write;
+              apb_request_addr = apb_chain_addr;
+              apb_request_data = apb_chain_data;
+              apb_request_strb = apb_chain_write ? 4'hF : 4'h0;
+              penable <= 1'b0;
+              pwrite  <= apb_chain_write;
+              paddr   <= apb_chain_addr;
+              pwdata  <= apb_chain_write ? apb_chain_data : '0;
+              pstrb   <= apb_chain_write ? 4'hF : 4'h0;
+              apb_phase = 1;
+            end else begin
+              psel <= 1'b0;
+              penable <= 1'b0;
+              apb_phase = 0;
+              apb_request = 1'b0;
+              apb_done = 1'b1;
+            end
           end
         end
       endcase
@@ -1359,6 +1387,7 @@ module tb_evb_top;
   `include "tb_evb_window_tests.svh"
   `include "tb_evb_monitor_tests.svh"
   `include "tb_evb_spy_tests.svh"
+  `include "tb_evb_spy_release_tests.svh"
 
   // Reset and settings common to every test
   task automatic start_test();
@@ -1491,6 +1520,7 @@ module tb_evb_top;
   `include "tb_evb_window_runs.svh"
   `include "tb_evb_monitor_runs.svh"
   `include "tb_evb_spy_runs.svh"
+  `include "tb_evb_spy_release_runs.svh"
 
   `undef TB_TEST
 
