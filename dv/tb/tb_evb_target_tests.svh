@@ -488,3 +488,210 @@ task automatic test_irq_clear_race();
   reg_write(RegIrqStatus, 32'h7F, err);
   err_poll_enable = 1'b1;
 endtask
+
+// Latency of one event from its last trailer to its first beat, at most the target
+task automatic latency_expect(bit [31:0] event_id, inout longint worst);
+  longint latency;
+  wait_active = 1'b1;
+  while (!emitted.exists(event_id)) @(posedge clk);
+  wait_active = 1'b0;
+  if (!last_tlast.exists(event_id)) begin
+    tb_fail($sformatf("event 0x%08h was sent with no trailer taken", event_id));
+    return;
+  end
+  latency = emitted_cycle[event_id] - last_tlast[event_id];
+  note($sformatf(
+       "event 0x%08h: last trailer at %0d, header beat at %0d, %0d cycles",
+       event_id,
+       last_tlast[event_id],
+       emitted_cycle[event_id],
+       latency
+       ));
+  if (emitted_partial[event_id]) tb_fail($sformatf("event 0x%08h left partial", event_id));
+  if (latency > worst) worst = latency;
+endtask
+
+// Every port ends a fragment with cells in the same cycles
+task automatic test_latency_cells();
+  localparam int Trials = 4;
+  int lengths[3];
+  tb_frag frag;
+  bit [31:0] event_id;
+  longint start;
+  longint worst;
+  int bcid;
+  lengths = '{33, 17, 100};
+  start_run_agreed(32'd10, 0, AllPorts);
+  event_id = 32'd20;
+  foreach (lengths[i]) begin
+    note($sformatf(
+         "%0d ports with %0d payload words each, word 0 in one cycle", NumPorts, lengths[i]));
+    worst = 0;
+    for (int t = 0; t < Trials; t++) begin
+      wait_cycles(40);
+      start = cycle + 20;
+      bcid  = random_bcid();
+      for (int p = 0; p < NumPorts; p++) begin
+        frag = plan_fragment(p, event_id, 0, bcid, lengths[i]);
+        frag.not_before = start;
+      end
+      latency_expect(event_id, worst);
+
+      // Check that every port took word 0 in the planned cycle
+      for (int p = 0; p < NumPorts; p++) begin
+        if (link_first_cycle(p) != start)
+          tb_fail($sformatf(
+                  "port %0d took word 0 of event 0x%08h at %0d, offered at %0d",
+                  p,
+                  event_id,
+                  link_first_cycle(
+                      p
+                  ),
+                  start
+                  ));
+      end
+      event_id++;
+    end
+    print_figure($sformatf("latency_cells_%0d_words", lengths[i]), real'(worst), "target<=24",
+                 worst <= LatencyTarget, 1'b1);
+  end
+endtask
+
+// A short or empty fragment of the next event right behind one with many cells
+task automatic test_latency_follow();
+  localparam int Trials = 2;
+  int long_words;
+  int follow_lengths[2];
+  tb_frag frag;
+  bit [31:0] event_id;
+  longint worst;
+  int port;
+  int bcid;
+  int bcid_next;
+  // End the long fragments one word into a cell, so that every port writes a
+  // full cell and then flushes a partial one in the next cycle
+  long_words = int'(FragMaxCellsReset) - 1;
+  if (long_words > 64) long_words = 64;
+  long_words = long_words * int'(CellWords) + 1;
+  follow_lengths = '{0, 2};
+  start_run_agreed(32'd10, 0, AllPorts);
+  event_id = 32'd20;
+  foreach (follow_lengths[i]) begin
+    // One long fragment on one port
+    worst = 0;
+    for (int t = 0; t < Trials; t++) begin
+      port = rng.range(0, int'(NumPorts) - 1);
+      note($sformatf(
+           "port %0d: %0d words of 0x%08h, then %0d words of 0x%08h",
+           port,
+           long_words,
+           event_id,
+           follow_lengths[i],
+           event_id + 1
+           ));
+      wait_cycles(40);
+      bcid = random_bcid();
+      bcid_next = random_bcid();
+      for (int p = 0; p < NumPorts; p++) begin
+        void'(plan_fragment(p, event_id, 0, bcid, p == port ? long_words : 4));
+        void'(plan_fragment(p, event_id + 1, 0, bcid_next, p == port ? follow_lengths[i] : 4));
+      end
+      latency_expect(event_id, worst);
+      latency_expect(event_id + 1, worst);
+      event_id += 2;
+    end
+    print_figure($sformatf("latency_follow_one_port_%0d_words", follow_lengths[i]), real'(worst),
+                 "target<=24", worst <= LatencyTarget, 1'b1);
+
+    // Long fragments on every port
+    worst = 0;
+    for (int t = 0; t < Trials; t++) begin
+      note($sformatf(
+           "every port: %0d words of 0x%08h, then %0d words of 0x%08h",
+           long_words,
+           event_id,
+           follow_lengths[i],
+           event_id + 1
+           ));
+      wait_cycles(40);
+      bcid = random_bcid();
+      bcid_next = random_bcid();
+      for (int p = 0; p < NumPorts; p++) begin
+        void'(plan_fragment(p, event_id, 0, bcid, long_words));
+        void'(plan_fragment(p, event_id + 1, 0, bcid_next, follow_lengths[i]));
+      end
+      latency_expect(event_id, worst);
+      latency_expect(event_id + 1, worst);
+      event_id += 2;
+    end
+    print_figure($sformatf("latency_follow_all_ports_%0d_words", follow_lengths[i]), real'(worst),
+                 "target<=24", worst <= LatencyTarget, 1'b1);
+  end
+endtask
+
+// Four outputs released together on identical stored events
+task automatic test_egress_rate_lockstep();
+  localparam int Events = 12;
+  int length;
+  int frag_cells;
+  longint release_cycle;
+  longint sent_before;
+  longint span;
+  longint total_bytes;
+  longint total_first;
+  longint total_last;
+  real rate;
+
+  // Size the fragments by the build, 4 KiB at the full build
+  length = int'(NumCells) / (2 * Events * int'(NumPorts)) * int'(CellWords);
+  if (length > 1024) length = 1024;
+  frag_cells = (length + int'(CellWords) - 1) / int'(CellWords);
+  note($sformatf(
+       "%0d events of %0d fragments of %0d words stored behind stalled outputs",
+       Events,
+       NumPorts,
+       length
+       ));
+  for (int c = 1; c < NumClasses; c++)
+    set_class(c, class_ctrl(1, 0, PolicyModulo, 1), 0, TimeoutReset);
+  set_class(0, class_ctrl(1, 0, PolicyModulo, 1), AllPorts, TimeoutReset, frag_cells,
+            int'(NumCells));
+
+  // Store every event, then release the outputs in one cycle
+  plan_stall_outputs();
+  sent_before = events_out;
+  for (int e = 0; e < Events; e++) plan_event(32'(400 + e), 0, AllPorts, length, length, 70 + e);
+  wait_links_idle();
+  wait_cycles(300);
+  if (events_out != sent_before) tb_fail("an event left a stalled output");
+  foreach (payload_bytes_dest[d]) begin
+    payload_bytes_dest[d] = 0;
+    first_beat_dest[d] = -1;
+  end
+  release_cycle = cycle + 1;
+  plan_release_outputs();
+  wait_events(sent_before + Events);
+
+  // Report the payload rate of each output and of all four
+  total_bytes = 0;
+  total_first = -1;
+  total_last  = 0;
+  for (int d = 0; d < NumDests; d++) begin
+    expect_event_count(d, Events / NumDests);
+    span = last_beat_dest[d] - first_beat_dest[d] + 1;
+    rate = real'(payload_bytes_dest[d]) / real'(span);
+    note($sformatf(
+         "dest %0d: first beat %0d cycles after the release, %0d payload bytes in %0d cycles",
+         d,
+         first_beat_dest[d] - release_cycle,
+         payload_bytes_dest[d],
+         span
+         ));
+    $display("FIGURE egress_lockstep_dest%0d_bytes_per_cycle %0.4f info", d, rate);
+    total_bytes += payload_bytes_dest[d];
+    if (total_first < 0 || first_beat_dest[d] < total_first) total_first = first_beat_dest[d];
+    if (last_beat_dest[d] > total_last) total_last = last_beat_dest[d];
+  end
+  rate = real'(total_bytes) / real'(total_last - total_first + 1);
+  $display("FIGURE egress_lockstep_total_bytes_per_cycle %0.4f info", rate);
+endtask
