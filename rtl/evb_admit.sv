@@ -100,6 +100,7 @@ module evb_admit
   logic        [  NumClasses-1:0][           2:0] alpha_shift_q;
   acct_t                                          reserved_pair_q       [2];
   acct_t                                          shared_pool_q;
+  acct_t                                          shared_pool_less_q;
   acct_t                                          cap_q;
   acct_t                                          spy_cap_q;
   acct_t                                          event_pair_max_q      [2];
@@ -134,8 +135,10 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 reserve_left2_q;
   acct_t                                          shared_pair2_q        [2];
   acct_t                                          free_shared3_q;
+  acct_t                                          free_shared_less3_q;
   acct_t       [  NumClasses-1:0]                 extra3_q;
   acct_t       [  NumClasses-1:0]                 shared3_q;
+  acct_t       [  NumClasses-1:0]                 shared_more3_q;
   acct_t       [  NumClasses-1:0]                 shared_after3_q;
   acct_t       [  NumClasses-1:0]                 slack3_q;
   acct_t       [  NumClasses-1:0]                 reserve_left3_q;
@@ -197,6 +200,7 @@ module evb_admit
       alpha_shift_q         <= '0;
       reserved_pair_q       <= '{default: '0};
       shared_pool_q         <= '0;
+      shared_pool_less_q    <= '0;
       cap_q                 <= '0;
       spy_cap_q             <= '0;
       event_pair_max_q      <= '{default: '0};
@@ -216,6 +220,7 @@ module evb_admit
       reserved_pair_q[0] <= reserved_q[0] + reserved_q[1];
       reserved_pair_q[1] <= reserved_q[2] + reserved_q[3];
       shared_pool_q <= acct_t'(NumCells) - reserved_pair_q[0] - reserved_pair_q[1];
+      shared_pool_less_q <= acct_t'(NumCells - 1) - reserved_pair_q[0] - reserved_pair_q[1];
       cap_q <= acct_t'(cfg_i.mon_cells);
       spy_cap_q <= acct_t'(cfg_i.spy_cells);
       event_pair_max_q[0] <= (event_cells_q[0] > event_cells_q[1]) ? event_cells_q[0] :
@@ -412,16 +417,20 @@ module evb_admit
   // Stage 3: free shared cells and the shared cells one event adds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_shared3_q  <= '0;
-      extra3_q        <= '0;
-      shared3_q       <= '0;
-      shared_after3_q <= '0;
-      slack3_q        <= '0;
-      reserve_left3_q <= '0;
+      free_shared3_q      <= '0;
+      free_shared_less3_q <= '0;
+      extra3_q            <= '0;
+      shared3_q           <= '0;
+      shared_more3_q      <= '0;
+      shared_after3_q     <= '0;
+      slack3_q            <= '0;
+      reserve_left3_q     <= '0;
     end else begin
-      free_shared3_q <= shared_pool_q - shared_pair2_q[0] - shared_pair2_q[1];
+      free_shared3_q      <= shared_pool_q - shared_pair2_q[0] - shared_pair2_q[1];
+      free_shared_less3_q <= shared_pool_less_q - shared_pair2_q[0] - shared_pair2_q[1];
       for (int c = 0; c < NumClasses; c++) begin
-        extra3_q[c] <= shared_after2_q[c] - shared2_q[c];
+        extra3_q[c]       <= shared_after2_q[c] - shared2_q[c];
+        shared_more3_q[c] <= shared2_q[c] + acct_t'(1);
       end
       shared3_q       <= shared2_q;
       shared_after3_q <= shared_after2_q;
@@ -457,9 +466,14 @@ module evb_admit
           below_threshold4_q[c] <= shared_after3_q[c] <
               scale(free_shared3_q, 1'b0, alpha_shift_q[c]);
         end
-        threshold_room4_q[c] <= scale(
-            free_shared3_q, alpha_right_q[c], alpha_shift_q[c]
-        ) - shared3_q[c];
+        // Keep the threshold room one cell below alpha times the free shared
+        // cells, because the compare above is strict. For alpha below one the
+        // free cells less one, shifted down, give the same bound.
+        if (alpha_right_q[c]) begin
+          threshold_room4_q[c] <= (free_shared_less3_q >>> alpha_shift_q[c]) - shared3_q[c];
+        end else begin
+          threshold_room4_q[c] <= (free_shared3_q <<< alpha_shift_q[c]) - shared_more3_q[c];
+        end
       end
       slack4_q        <= slack3_q;
       reserve_left4_q <= reserve_left3_q;

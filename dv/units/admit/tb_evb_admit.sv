@@ -234,19 +234,36 @@ module tb_evb_admit;
     return ((after - shared_use(c)) + in_flight <= free) && below;
   endfunction
 
-  // Cells class c could still reserve
-  function automatic longint ideal_reservable(int c);
+  // An event of the given cells fits the reserve of class c, or the free
+  // shared cells with the shared use after it below alpha times the free
+  // shared cells before it
+  function automatic bit fits_event(int c, longint cells);
+    longint after;
     longint free;
-    longint scaled;
-    longint room;
-    longint total;
-    free = free_shared();
-    if (alpha_log2(c) >= 0) scaled = free * (longint'(1) << alpha_log2(c));
-    else scaled = free >>> -alpha_log2(c);
-    room = max0(scaled - shared_use(c));
-    if (room > max0(free)) room = max0(free);
-    total = max0(reserve_of(c) - used[c]) + room;
-    return (total > NumCells) ? NumCells : total;
+    if (used[c] + cells <= reserve_of(c)) return 1;
+    after = max0(used[c] + cells - reserve_of(c));
+    free  = free_shared();
+    if (after - shared_use(c) > free) return 0;
+    if (alpha_log2(c) >= 0) return after < (free * (longint'(1) << alpha_log2(c)));
+    return (after * (longint'(1) << -alpha_log2(c))) < free;
+  endfunction
+
+  // Cells class c could still reserve: the largest event that fits, found
+  // by bisection, at most the buffer
+  function automatic longint ideal_reservable(int c);
+    longint low;
+    longint high;
+    if (!fits_event(c, 0)) return 0;
+    if (fits_event(c, NumCells)) return NumCells;
+    low  = 0;
+    high = NumCells;
+    while (high - low > 1) begin
+      longint middle;
+      middle = (low + high) / 2;
+      if (fits_event(c, middle)) low = middle;
+      else high = middle;
+    end
+    return low;
   endfunction
 
   // BUSY cause 0 watches the enabled lossless classes
@@ -1032,6 +1049,67 @@ module tb_evb_admit;
       check_exact($sformatf("boundary alpha 2^%0d offset %0d", alpha, offset));
       if (admit_ok[1] !== (offset > 0)) begin
         fail($sformatf("boundary alpha 2^%0d offset %0d: admit %b", alpha, offset, admit_ok[1]));
+      end
+    end
+  endtask
+
+  // Hold events of a lossless class with a small shared pool until admission
+  // stops, and compare the reservable count with a BUSY level of one maximum
+  // event after each: the count must fall below the level exactly when an
+  // event of the level no longer fits
+  task automatic busy_level_boundary(int signed alpha);
+    int level;
+    int opened;
+    int base;
+    bit refused;
+    level = 8;
+    base  = (alpha < 0) ? (2 * level) << -alpha : 3 * level;
+    for (int pool = base; pool < base + 2 * level; pool++) begin
+      reinitialize();
+      cfg = '0;
+      cfg.port_enable = '1;
+      for (int c = 0; c < NumClasses; c++) begin
+        cfg.cls[c].frag_max_cells = frag_cells_t'(1);
+        cfg.cls[c].expected = port_mask_t'(1);
+        cfg.cls[c].alpha_log2 = 3'(alpha);
+      end
+      cfg.cls[0].lossless = 1'b1;
+      cfg.cls[0].expected = port_mask_t'(4'hF);
+      cfg.cls[0].frag_max_cells = frag_cells_t'(level / 4);
+      cfg.cls[1].reserved_cells = cell_count_t'(NumCells - level - pool);
+      derive_config();
+      repeat (QuietCycles) step();
+      opened  = 0;
+      refused = 0;
+      for (int i = 0; i < 16; i++) begin
+        string where;
+        where = $sformatf("BUSY level alpha 2^%0d pool %0d after %0d events", alpha, pool, opened);
+        check_exact(where);
+        exact_checks++;
+        if ((longint'(reservable[0]) < level) != !fits_event(0, level)) begin
+          fail($sformatf(
+               "%s: reservable %0d against a level of %0d, an event of the level %s",
+               where,
+               reservable[0],
+               level,
+               fits_event(
+                   0, level
+               ) ? "fits" : "does not fit"
+               ));
+        end
+        if (admit_ok[0] !== 1'b1) begin
+          refused = 1;
+          break;
+        end
+        open_event(0);
+        opened++;
+        step();
+        drive_idle();
+        repeat (QuietCycles) step();
+      end
+      if (opened < 2 || !refused) begin
+        fail($sformatf(
+             "alpha 2^%0d pool %0d: %0d events opened, refused %b", alpha, pool, opened, refused));
       end
     end
   endtask
@@ -2046,6 +2124,7 @@ module tb_evb_admit;
             alpha, style, holds, pool_admits, threshold_refusals, charge_count, errors);
       end
       threshold_boundary(alpha);
+      busy_level_boundary(alpha);
     end
 
     monitor_cases();
