@@ -15,6 +15,7 @@ module evb_admit
 
     // Admission
     output logic [NumClasses-1:0] admit_ok_o,
+    output logic [NumClasses-1:0] admit_wait_o,
 
     // Ledger moves from the ID lane
     input logic                             hold_valid_i,
@@ -153,6 +154,8 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 reserve_left4_q;
   logic        [  NumClasses-1:0]                 admit_ok_d;
   logic        [  NumClasses-1:0]                 admit_ok_q;
+  logic        [  NumClasses-1:0]                 admit_wait_d;
+  logic        [  NumClasses-1:0]                 admit_wait_q;
 
   // Holds not yet seen by the pipeline
   hold_rec_t   [  HoldWindow-1:0]                 hold_history_q;
@@ -549,14 +552,24 @@ module evb_admit
       end
       admit_ok_d[c] = cfg_valid_q && (settle_q == '0) &&
           (fits_reserve || (fits_pool && below_threshold4_q[c] && !charge_blackout));
+
+      // Flag a class that is held off only by the settle time or a charge
+      // blackout, so that the table makes a lossy open wait instead of
+      // refusing it. The settle term takes the new validity at once, because
+      // cfg_valid_q trails a change by one cycle.
+      admit_wait_d[c] = !admit_ok_d[c] &&
+          ((!cfg_i.invalid && (cfg_changed || (settle_q != '0))) ||
+           (cfg_valid_q && charge_blackout && fits_pool && below_threshold4_q[c]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      admit_ok_q <= '0;
+      admit_ok_q   <= '0;
+      admit_wait_q <= '0;
     end else begin
-      admit_ok_q <= admit_ok_d;
+      admit_ok_q   <= admit_ok_d;
+      admit_wait_q <= admit_wait_d;
     end
   end
 
@@ -640,6 +653,7 @@ module evb_admit
   );
 
   assign admit_ok_o      = admit_ok_q;
+  assign admit_wait_o    = admit_wait_q;
   assign release_count_o = release_count_q;
   assign reservable_o    = reservable_q;
 
@@ -709,14 +723,17 @@ module evb_admit
   `EVB_ASSERT(AllocatedCellsCovered, (reinit_recent_q == '0) && !reinit_i |-> allocated_covered)
   `EVB_ASSERT(HoldOnlyWhenAdmitted, hold_valid_i |-> admit_ok_last_q[hold_cls_i])
   `EVB_ASSERT(PendingMatchesHistory, pending_all_q == history_total)
-  `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, release_count_o, reservable_o, mon_room_o,
-                                   mon_charged_o, spy_room_o, spy_charged_o})
+  `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, admit_wait_o, release_count_o, reservable_o,
+                                   mon_room_o, mon_charged_o, spy_room_o, spy_charged_o})
+  `EVB_ASSERT(AdmitOrWait, (admit_ok_q & admit_wait_q) == '0)
 
   // Check the blackout
   `EVB_COVER(AdmitAfterBlackout, charge_blackout_end && (admit_ok_d != '0))
   `EVB_ASSERT_KNOWN(HoldKnown, hold_valid_i ? hold_cls_i : '0)
   `EVB_COVER(BackToBackHolds, hold_valid_i && hold_history_q[0].valid)
   `EVB_COVER(AdmitThroughPool, admit_ok_q != '0 && below_threshold4_q != '0)
+  `EVB_COVER(WaitWhileSettling, (admit_wait_q != '0) && (settle_q != '0))
+  `EVB_COVER(WaitThroughBlackout, (admit_wait_q != '0) && (settle_q == '0) && charge_blackout)
   `EVB_ASSERT_INIT(FourClasses, NumClasses == 4)
 
 endmodule

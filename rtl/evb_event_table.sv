@@ -26,6 +26,7 @@ module evb_event_table
 
     // Admission
     input  logic        [    NumClasses-1:0] admit_ok_i,
+    input  logic        [    NumClasses-1:0] admit_wait_i,
     output logic                             hold_valid_o,
     output class_t                           hold_cls_o,
     output logic                             share_return_valid_o,
@@ -185,6 +186,7 @@ module evb_event_table
       .trig_ready_o        (trig_ready_o),
       .accept_count_o      (accept_count_o),
       .admit_ok_i          (admit_ok_i),
+      .admit_wait_i        (admit_wait_i),
       .release_count_i     (release_count_i),
       .out_of_order_freed_i(out_of_order_freed_i),
       .way_status_i        (way_status),

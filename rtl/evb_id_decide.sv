@@ -42,6 +42,7 @@ module evb_id_decide
 
     // Space for an open
     input logic    admissible_i,
+    input logic    [NumClasses-1:0] admit_wait_i,
     input logic    place_available_i,
     input handle_t pool_head_i,
 
@@ -224,7 +225,7 @@ module evb_id_decide
     end else begin
       admission_reached = 1'b1;
       out_of_order_full = header_out_of_order && !place_available_i;
-      if (cfg_i.cls[cls].lossless) begin
+      if (cfg_i.cls[cls].lossless || admit_wait_i[cls]) begin
         response.disp = DispRetry;
         response.wake_count = release_count_i;
       end else begin
@@ -273,7 +274,7 @@ module evb_id_decide
         accept_at_admission = 1'b1;
         if (admissible_i) begin
           accept_open = 1'b1;
-        end else if (!cfg_i.cls[cls].lossless) begin
+        end else if (!cfg_i.cls[cls].lossless && !admit_wait_i[cls]) begin
           accept_drop_event = 1'b1;
         end else begin
           accept_wait = 1'b1;
@@ -310,10 +311,15 @@ module evb_id_decide
   `EVB_ASSERT(HeaderAdmissionFlat, header_at_admission == admission_reached)
   `EVB_ASSERT(HeaderOpensAtAdmission, header_open || header_drop_event |-> header_at_admission)
   `EVB_ASSERT(AcceptOpensAtAdmission, accept_open || accept_drop_event |-> accept_at_admission)
+  `EVB_ASSERT(HeaderNotRefusedWhileWaiting, header_drop_event |-> !admit_wait_i[header_i.cls])
+  `EVB_ASSERT(AcceptNotRefusedWhileWaiting, accept_drop_event |-> !admit_wait_i[accept_cls_i])
   `EVB_ASSERT(OutOfWindowInDataMode, header_out_of_window |-> !trigger_mode && !header_orphan)
   `EVB_COVER(OutOfOrderOpen, out_of_order_open)
   `EVB_COVER(OutOfOrderFull, out_of_order_full)
   `EVB_COVER(AcceptWaits, accept_wait)
+  `EVB_COVER(LossyHeaderWaits,
+             header_at_admission && response.disp == DispRetry && !cfg_i.cls[header_i.cls].lossless)
+  `EVB_COVER(LossyAcceptWaits, accept_wait && !cfg_i.cls[accept_cls_i].lossless)
   `EVB_COVER(OutOfWindowDrop, header_out_of_window)
   `EVB_COVER(
       AgreementWait,

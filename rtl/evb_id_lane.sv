@@ -29,6 +29,7 @@ module evb_id_lane
 
     // Admission inputs
     input logic        [NumClasses-1:0] admit_ok_i,
+    input logic        [NumClasses-1:0] admit_wait_i,
     input wake_count_t                  release_count_i,
 
     // Out-of-order places freed by the scheduler, per class
@@ -424,6 +425,7 @@ module evb_id_lane
       .query_closed_i        (query_closed_i),
       .query_seen_i          (query_seen_i),
       .admissible_i          (admissible),
+      .admit_wait_i          (admit_wait_i),
       .place_available_i     (place_available),
       .pool_head_i           (pool_head_i),
       .agree_wait_i          (agree_wait),
@@ -497,7 +499,7 @@ module evb_id_lane
           valid: trigger_mode ? accept_at_admission : header_at_admission,
           set_select: open_set_select,
           admitted: trigger_mode ? admissible : header_granted,
-          lossless: cfg_i.cls[open_cls].lossless
+          lossless: cfg_i.cls[open_cls].lossless || admit_wait_i[open_cls]
       };
 
   assign way_write_o = way_write;

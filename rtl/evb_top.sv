@@ -129,6 +129,7 @@ module evb_top
   wake_count_t accept_count;
   wake_count_t release_count;
   logic [NumClasses-1:0] admit_ok;
+  logic [NumClasses-1:0] admit_wait;
   logic hold_valid;
   class_t hold_cls;
   logic share_return_valid;
@@ -449,6 +450,7 @@ module evb_top
       .trig_ready_o          (trig_ready),
       .accept_count_o        (accept_count),
       .admit_ok_i            (admit_ok),
+      .admit_wait_i          (admit_wait),
       .hold_valid_o          (hold_valid),
       .hold_cls_o            (hold_cls),
       .share_return_valid_o  (share_return_valid),
@@ -502,6 +504,7 @@ module evb_top
       .cfg_i                (cfg),
       .reinit_i             (leak),
       .admit_ok_o           (admit_ok),
+      .admit_wait_o         (admit_wait),
       .hold_valid_i         (hold_valid),
       .hold_cls_i           (hold_cls),
       .share_return_valid_i (share_return_valid),

@@ -44,6 +44,7 @@ module tb_evb_admit;
   cfg_t cfg;
   logic reinit;
   logic [NumClasses-1:0] admit_ok;
+  logic [NumClasses-1:0] admit_wait;
   logic hold_valid;
   class_t hold_cls;
   logic share_return_valid;
@@ -121,6 +122,7 @@ module tb_evb_admit;
       .cfg_i(cfg),
       .reinit_i(reinit),
       .admit_ok_o(admit_ok),
+      .admit_wait_o(admit_wait),
       .hold_valid_i(hold_valid),
       .hold_cls_i(hold_cls),
       .share_return_valid_i(share_return_valid),
@@ -454,6 +456,8 @@ module tb_evb_admit;
   task automatic check_safety();
     longint total;
     total = 0;
+    if ((admit_ok & admit_wait) != '0) fail("a class both admitted and waiting");
+    if (admit_wait != '0 && cfg.invalid) fail("admission waits with an invalid configuration");
     for (int c = 0; c < NumClasses; c++) begin
       total += used[c];
       if (used[c] < 0) fail($sformatf("reference ledger %0d negative", c));
@@ -587,6 +591,7 @@ module tb_evb_admit;
 
   // Compare the settled outputs with the full rule
   task automatic check_exact(string where, bit with_reservable = 1);
+    if (admit_wait !== '0) fail($sformatf("%s: admission waits at a settled point", where));
     for (int c = 0; c < NumClasses; c++) begin
       exact_checks++;
       if (admit_ok[c] !== ideal_ok(c)) begin
@@ -1114,6 +1119,57 @@ module tb_evb_admit;
     end
   endtask
 
+  // A settle that ends on a real shortage must still move the release count,
+  // because a port may hold a retry taken while admission waited
+  task automatic settle_end_shortage_check();
+    wake_count_t count_in_wait;
+    int waited;
+    reinitialize();
+    large_event_config();
+    repeat (QuietCycles) step();
+    for (int i = 0; i < MaxEvents && admit_ok != '0; i++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (admit_ok[c]) begin
+          open_event(c);
+          break;
+        end
+      end
+      step();
+      drive_idle();
+      repeat (QuietCycles) step();
+    end
+    check_exact("buffer held before a configuration change");
+    cfg.cls[2].alpha_log2 = 3'd2;
+    derive_config();
+    step();
+    count_in_wait = release_count;
+    waited = 0;
+    while (admit_wait != '0 && waited < 4 * WakeLimit) begin
+      if (admit_wait != '1)
+        fail($sformatf("settle with the buffer held: wait flags %b", admit_wait));
+      count_in_wait = release_count;
+      step();
+      waited++;
+    end
+    if (waited == 0 || admit_wait != '0) begin
+      fail($sformatf("settle with the buffer held: waited %0d cycles", waited));
+    end
+    if (admit_ok != '0) fail("settle with the buffer held: admitted after the settle time");
+    waited = 0;
+    while (release_count == count_in_wait && waited < WakeLimit) begin
+      step();
+      waited++;
+    end
+    wake_checks++;
+    if (release_count == count_in_wait) fail("settle with the buffer held: release count stayed");
+    else
+      $display(
+          "tb_evb_admit: wait ended on a shortage, release count moved after %0d cycles", waited
+      );
+    repeat (QuietCycles) step();
+    check_exact("after a settle with the buffer held");
+  endtask
+
   // Drop every event and reinitialize the ledgers, as after a leak
   task automatic reinitialize();
     drive_idle();
@@ -1137,10 +1193,13 @@ module tb_evb_admit;
 
   // Wait out the settle time; once admission is back, the release count must
   // differ from its value in the last refused cycle, or a port that took a
-  // retry then would wait forever
-  task automatic settle_wake_check(string where);
+  // retry then would wait forever. While admission is off for the settle time
+  // or a charge in flight, every class must be flagged as waiting, and after a
+  // reinit none.
+  task automatic settle_wake_check(string where, bit expect_wait);
     wake_count_t refused_count;
     int waited;
+    int wait_cycles;
     drive_idle();
     waited = 0;
     while (admit_ok != '0 && waited < WakeLimit) begin
@@ -1153,11 +1212,17 @@ module tb_evb_admit;
     end
     refused_count = release_count;
     waited = 0;
+    wait_cycles = 0;
     while (admit_ok == '0 && waited < 4 * WakeLimit) begin
       refused_count = release_count;
+      if (admit_wait != (expect_wait ? '1 : '0)) begin
+        fail($sformatf("%s: admission off with wait flags %b", where, admit_wait));
+      end
+      if (admit_wait != '0) wait_cycles++;
       step();
       waited++;
     end
+    if (expect_wait && wait_cycles == 0) fail($sformatf("%s: no cycle of waiting seen", where));
     if (admit_ok == '0) begin
       fail($sformatf("%s: admission did not come back", where));
       return;
@@ -1441,7 +1506,7 @@ module tb_evb_admit;
     settle("before a charge");
     if (admit_ok == '0) fail("no admission before a charge");
     charge_cycle(1, 0);
-    settle_wake_check("charge in flight");
+    settle_wake_check("charge in flight", 1);
     settle("after the charge settled");
   endtask
 
@@ -1733,7 +1798,7 @@ module tb_evb_admit;
     settle("before a spy charge");
     if (admit_ok == '0) fail("no admission before a spy charge");
     charge_both(0, 0, 1, "spy charge in flight");
-    settle_wake_check("spy charge in flight");
+    settle_wake_check("spy charge in flight", 1);
     settle("after the spy charge settled");
 
     // A spy charge of its whole room, alone or beside a copy's, meets the
@@ -2199,7 +2264,8 @@ module tb_evb_admit;
     clear_reference();
     @(negedge clk);
     rst_n = 1'b1;
-    settle_wake_check("settle after reset");
+    step();
+    settle_wake_check("settle after reset", 1);
 
     for (int i = 0; i < MaxEvents && admit_ok != '0; i++) begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -2217,13 +2283,14 @@ module tb_evb_admit;
     step();
     reinit = 1'b0;
     clear_reference();
-    settle_wake_check("reinit with the buffer held");
+    settle_wake_check("reinit with the buffer held", 0);
 
     cfg.cls[2].alpha_log2 = 3'd1;
     derive_config();
-    settle_wake_check("settle after a configuration change");
+    settle_wake_check("settle after a configuration change", 1);
     repeat (QuietCycles) step();
     check_exact("after the settle checks");
+    settle_end_shortage_check();
 
     check_spy_run();
     $display("tb_evb_admit: %0d charges, %0d returns, %0d keep credits, %0d held frees",

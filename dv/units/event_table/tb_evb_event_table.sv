@@ -34,6 +34,7 @@ module tb_evb_event_table;
   logic trig_ready;
   wake_count_t accept_count;
   logic [C-1:0] admit_ok;
+  logic [C-1:0] admit_wait;
   logic hold_valid;
   class_t hold_cls;
   logic share_return_valid;
@@ -82,6 +83,7 @@ module tb_evb_event_table;
       .trig_ready_o          (trig_ready),
       .accept_count_o        (accept_count),
       .admit_ok_i            (admit_ok),
+      .admit_wait_i          (admit_wait),
       .hold_valid_o          (hold_valid),
       .hold_cls_o            (hold_cls),
       .share_return_valid_o  (share_return_valid),
@@ -121,6 +123,7 @@ module tb_evb_event_table;
   int unsigned rng_state = 1;
   int errors = 0;
   logic [C-1:0] admit_next = '1;
+  logic [C-1:0] admit_wait_next = '0;
   logic [C-1:0] admit_at[int];
   bit auto_commit = 1'b1;
   bit auto_sched = 1'b1;
@@ -240,6 +243,7 @@ module tb_evb_event_table;
   place_free_t places_returning[$];
   bit out_of_order_handle[H];
   logic [C-1:0] admit_history[int];
+  logic [C-1:0] admit_wait_history[int];
 
   // Return slots of the handle pool, one per cycle, in any order
   int return_joins[int];
@@ -474,6 +478,11 @@ module tb_evb_event_table;
     end
     returned = returns_by(at) - returns_reused;
     if (returned > 0) free_min += returned;
+  endfunction
+
+  // Admission holds class c off without a shortage in the decide cycle
+  function automatic bit admit_waiting(int c, int at);
+    return admit_wait_history.exists(at) ? admit_wait_history[at][c] : 1'b0;
   endfunction
 
   function automatic void admissible(int c, int set, int at, output bit low, output bit high);
@@ -1005,11 +1014,12 @@ module tb_evb_event_table;
       advance(newest_open[c], req.event_id);
       out_of_order_handle[h] = late_open;
       check_open(h, c, req.event_id, req.bcid, 1'b0, '0, late_open);
-    end else if (got.disp == DispRetry && cfg.cls[c].lossless) begin
+    end else if (got.disp == DispRetry && (cfg.cls[c].lossless || admit_waiting(c, at))) begin
       if (low) fail({what, ": retried while admissible"});
       if (got.wake_on_accept) fail({what, ": retry should wake on release"});
     end else if (got.disp == DispDrop && got.reason == DropRefused && !cfg.cls[c].lossless) begin
       if (low) fail({what, ": dropped while admissible"});
+      if (admit_waiting(c, at)) fail({what, ": lossy event refused while admission waits"});
       exp_refused[c]++;
       tomb_drop(c, req.event_id);
       advance(watermark[c], req.event_id);
@@ -1075,6 +1085,7 @@ module tb_evb_event_table;
         advance(newest_accepted[c], word.event_id);
       end else if (!cfg.cls[c].lossless) begin
         if (low) fail({what, ": dropped while admissible"});
+        if (admit_waiting(c, at)) fail({what, ": lossy accept refused while admission waits"});
         exp_refused[c]++;
         tomb_drop(c, word.event_id);
         advance(watermark[c], word.event_id);
@@ -1442,8 +1453,15 @@ module tb_evb_event_table;
     // Causes that meet in one cycle may count once, so the model takes the count of such a cycle.
     begin
       int behind;
+      int ahead;
       behind = int'(wake_count_t'(wake_count_t'(wake_total) - accept_count));
-      if (behind != 0 && !(wake_causes > 1 && behind < wake_causes)) begin
+      ahead  = int'(wake_count_t'(accept_count - wake_count_t'(wake_total)));
+      // The first accept of a run sets the newest ID at its first decide, so one that waits
+      // counts before the model sees it processed
+      if (ahead == 1 && cfg.mode == ModeTrigger && !newest_seen.valid && trig_sent.size() > 0) begin
+        behind = -1;
+      end
+      if (behind != 0 && behind != -1 && !(wake_causes > 1 && behind < wake_causes)) begin
         fail($sformatf("accept count %0d, model %0d", accept_count, wake_count_t'(wake_total)));
       end
       wake_total -= behind;
@@ -1613,9 +1631,13 @@ module tb_evb_event_table;
       admit_at.delete(cycle);
     end
     admit_history[cycle] = admit_next;
-    admit_ok <= admit_next;
-    // Count releases as admission would, including its own ledger returns
-    if (rst_n && (release_pulse || (admit_next & ~admit_ok) != '0)) begin
+    admit_wait_history[cycle] = admit_wait_next;
+    admit_ok   <= admit_next;
+    admit_wait <= admit_wait_next;
+    // Count releases as admission would, including its own ledger returns and
+    // the end of a wait
+    if (rst_n && (release_pulse || (admit_next & ~admit_ok) != '0 ||
+                  (admit_wait & ~admit_wait_next) != '0)) begin
       release_count <= release_count + 1'b1;
     end
     if (!rst_n) return;
@@ -1922,6 +1944,7 @@ module tb_evb_event_table;
              test_name, seed, P, H, S, E);
     set_config(ModeData, '1, '0, '0, 4);
     admit_ok = '1;
+    admit_wait = '0;
     run_start = 1'b0;
     release_count = '0;
     out_of_order_freed = '0;

@@ -413,16 +413,100 @@ task automatic test_random(int operations);
       if (mh[h].used && !mh[h].closed && !committed[h]) commit_handle(h, 1'b1);
     end else if (kind < 90) begin
       admit_next = 4'(rand_next());
+      admit_wait_next = 4'(rand_next()) & ~admit_next;
     end else if (kind < 92) begin
       admit_next = '1;
+      admit_wait_next = '0;
     end
     if (rand_range(0, 2) == 0) @(posedge clk);
     for (int waited = 0; header_queue.size() > 8 || trig_queue.size() > 4; waited++) begin
-      if (waited > 200) admit_next = '1;
+      if (waited > 200) begin
+        admit_next = '1;
+        admit_wait_next = '0;
+      end
       @(posedge clk);
     end
   end
   admit_next = '1;
+  admit_wait_next = '0;
+endtask
+
+// A lossy header waits while admission is held off without a shortage, and is refused only
+// once the wait ends with admission still off
+task automatic test_lossy_wait();
+  $display("lossy_wait: lossy header answered retry while admission waits, then opens");
+  set_config(ModeData, 4'b0001, '0, '0, 4);
+  admit_next = 4'b1011;
+  admit_wait_next = 4'b0100;
+  send_header(2, 32'd80, 2, 16);
+  wait_cycles(12);
+  expect_rsp(2, DispRetry);
+  if (last_rsp[2].wake_on_accept) fail("lossy retry should wake on release");
+  wait_cycles(20);
+  if (got_refused[2] != 0) fail("lossy event refused while admission waits");
+  expect_rsp(2, DispRetry);
+  admit_next = '1;
+  admit_wait_next = '0;
+  wait_cycles(20);
+  expect_rsp(2, DispAccept);
+  if (!open_events.exists(key_of(32'd80))) fail("event 80 did not open after the wait");
+
+  $display("lossy_wait: the wait ends with admission off, and the retried header is refused");
+  admit_next = 4'b1011;
+  admit_wait_next = 4'b0100;
+  send_header(3, 32'd90, 2, 16);
+  wait_cycles(12);
+  expect_rsp(3, DispRetry);
+  admit_wait_next = '0;
+  wait_cycles(20);
+  expect_rsp(3, DispDrop, DropRefused);
+  if (got_refused[2] != 1)
+    fail($sformatf("class 2 refused %0d events, expected 1", got_refused[2]));
+
+  $display("lossy_wait: a wait of another class does not hold a lossy header off");
+  admit_wait_next = 4'b1000;
+  send_header(4, 32'd100, 2, 16);
+  wait_cycles(12);
+  expect_rsp(4, DispDrop, DropRefused);
+  admit_next = '1;
+  admit_wait_next = '0;
+  wait_cycles(20);
+endtask
+
+// A lossy accept waits at the head of the queue while admission is held off without a
+// shortage, and is refused only once the wait ends with admission still off
+task automatic test_lossy_wait_trigger();
+  $display("lossy_wait_trigger: lossy accept waits while admission waits, then opens");
+  set_config(ModeTrigger, 4'b0001, '0, '0, 4);
+
+  // Open one event first, so that the newest ID is set before an accept waits
+  send_accept(32'd40, 2);
+  wait_cycles(20);
+  admit_next = 4'b1011;
+  admit_wait_next = 4'b0100;
+  send_accept(32'd50, 2);
+  send_accept(32'd51, 1);
+  wait_cycles(30);
+  if (trig_sent.size() != 2) fail("lossy accept did not wait at the head");
+  admit_next = '1;
+  admit_wait_next = '0;
+  wait_cycles(20);
+  if (trig_sent.size() != 0) fail("waiting lossy accept never opened");
+  if (!open_events.exists(key_of(32'd50))) fail("event 50 did not open after the wait");
+  if (!open_events.exists(key_of(32'd51))) fail("event 51 did not open after the wait");
+
+  $display("lossy_wait_trigger: the wait ends with admission off, and the accept is refused");
+  admit_next = 4'b1011;
+  admit_wait_next = 4'b0100;
+  send_accept(32'd60, 2);
+  wait_cycles(30);
+  if (trig_sent.size() != 1) fail("lossy accept did not wait at the head");
+  admit_wait_next = '0;
+  wait_cycles(20);
+  if (trig_sent.size() != 0) fail("lossy accept not decided after the wait");
+  if (open_events.exists(key_of(32'd60))) fail("event 60 opened while admission was off");
+  admit_next = '1;
+  wait_cycles(20);
 endtask
 
 // Handle of the open event with an ID
@@ -1092,6 +1176,8 @@ task automatic run_test();
     "out_of_order": test_out_of_order();
     "out_of_order_wrap": test_out_of_order_wrap();
     "random": test_random(3000);
+    "lossy_wait": test_lossy_wait();
+    "lossy_wait_trigger": test_lossy_wait_trigger();
     "tomb_close_race": test_tomb_close_race();
     "tomb_close_race_trigger": test_tomb_close_race_trigger();
     "tomb_refused": test_tomb_refused();
