@@ -15,6 +15,7 @@ module evb_admit
 
     // Admission
     output logic [NumClasses-1:0] admit_ok_o,
+    output logic [NumClasses-1:0] admit_wait_o,
 
     // Ledger moves from the ID lane
     input logic                             hold_valid_i,
@@ -100,6 +101,7 @@ module evb_admit
   logic        [  NumClasses-1:0][           2:0] alpha_shift_q;
   acct_t                                          reserved_pair_q       [2];
   acct_t                                          shared_pool_q;
+  acct_t                                          shared_pool_less_q;
   acct_t                                          cap_q;
   acct_t                                          spy_cap_q;
   acct_t                                          event_pair_max_q      [2];
@@ -134,8 +136,10 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 reserve_left2_q;
   acct_t                                          shared_pair2_q        [2];
   acct_t                                          free_shared3_q;
+  acct_t                                          free_shared_less3_q;
   acct_t       [  NumClasses-1:0]                 extra3_q;
   acct_t       [  NumClasses-1:0]                 shared3_q;
+  acct_t       [  NumClasses-1:0]                 shared_more3_q;
   acct_t       [  NumClasses-1:0]                 shared_after3_q;
   acct_t       [  NumClasses-1:0]                 slack3_q;
   acct_t       [  NumClasses-1:0]                 reserve_left3_q;
@@ -150,6 +154,8 @@ module evb_admit
   acct_t       [  NumClasses-1:0]                 reserve_left4_q;
   logic        [  NumClasses-1:0]                 admit_ok_d;
   logic        [  NumClasses-1:0]                 admit_ok_q;
+  logic        [  NumClasses-1:0]                 admit_wait_d;
+  logic        [  NumClasses-1:0]                 admit_wait_q;
 
   // Holds not yet seen by the pipeline
   hold_rec_t   [  HoldWindow-1:0]                 hold_history_q;
@@ -197,6 +203,7 @@ module evb_admit
       alpha_shift_q         <= '0;
       reserved_pair_q       <= '{default: '0};
       shared_pool_q         <= '0;
+      shared_pool_less_q    <= '0;
       cap_q                 <= '0;
       spy_cap_q             <= '0;
       event_pair_max_q      <= '{default: '0};
@@ -216,6 +223,7 @@ module evb_admit
       reserved_pair_q[0] <= reserved_q[0] + reserved_q[1];
       reserved_pair_q[1] <= reserved_q[2] + reserved_q[3];
       shared_pool_q <= acct_t'(NumCells) - reserved_pair_q[0] - reserved_pair_q[1];
+      shared_pool_less_q <= acct_t'(NumCells - 1) - reserved_pair_q[0] - reserved_pair_q[1];
       cap_q <= acct_t'(cfg_i.mon_cells);
       spy_cap_q <= acct_t'(cfg_i.spy_cells);
       event_pair_max_q[0] <= (event_cells_q[0] > event_cells_q[1]) ? event_cells_q[0] :
@@ -412,16 +420,20 @@ module evb_admit
   // Stage 3: free shared cells and the shared cells one event adds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_shared3_q  <= '0;
-      extra3_q        <= '0;
-      shared3_q       <= '0;
-      shared_after3_q <= '0;
-      slack3_q        <= '0;
-      reserve_left3_q <= '0;
+      free_shared3_q      <= '0;
+      free_shared_less3_q <= '0;
+      extra3_q            <= '0;
+      shared3_q           <= '0;
+      shared_more3_q      <= '0;
+      shared_after3_q     <= '0;
+      slack3_q            <= '0;
+      reserve_left3_q     <= '0;
     end else begin
-      free_shared3_q <= shared_pool_q - shared_pair2_q[0] - shared_pair2_q[1];
+      free_shared3_q      <= shared_pool_q - shared_pair2_q[0] - shared_pair2_q[1];
+      free_shared_less3_q <= shared_pool_less_q - shared_pair2_q[0] - shared_pair2_q[1];
       for (int c = 0; c < NumClasses; c++) begin
-        extra3_q[c] <= shared_after2_q[c] - shared2_q[c];
+        extra3_q[c]       <= shared_after2_q[c] - shared2_q[c];
+        shared_more3_q[c] <= shared2_q[c] + acct_t'(1);
       end
       shared3_q       <= shared2_q;
       shared_after3_q <= shared_after2_q;
@@ -457,9 +469,14 @@ module evb_admit
           below_threshold4_q[c] <= shared_after3_q[c] <
               scale(free_shared3_q, 1'b0, alpha_shift_q[c]);
         end
-        threshold_room4_q[c] <= scale(
-            free_shared3_q, alpha_right_q[c], alpha_shift_q[c]
-        ) - shared3_q[c];
+        // Keep the threshold room one cell below alpha times the free shared
+        // cells, because the compare above is strict. For alpha below one the
+        // free cells less one, shifted down, give the same bound.
+        if (alpha_right_q[c]) begin
+          threshold_room4_q[c] <= (free_shared_less3_q >>> alpha_shift_q[c]) - shared3_q[c];
+        end else begin
+          threshold_room4_q[c] <= (free_shared3_q <<< alpha_shift_q[c]) - shared_more3_q[c];
+        end
       end
       slack4_q        <= slack3_q;
       reserve_left4_q <= reserve_left3_q;
@@ -535,14 +552,24 @@ module evb_admit
       end
       admit_ok_d[c] = cfg_valid_q && (settle_q == '0) &&
           (fits_reserve || (fits_pool && below_threshold4_q[c] && !charge_blackout));
+
+      // Flag a class that is held off only by the settle time or a charge
+      // blackout, so that the table makes a lossy open wait instead of
+      // refusing it. The settle term takes the new validity at once, because
+      // cfg_valid_q trails a change by one cycle.
+      admit_wait_d[c] = !admit_ok_d[c] &&
+          ((!cfg_i.invalid && (cfg_changed || (settle_q != '0))) ||
+           (cfg_valid_q && charge_blackout && fits_pool && below_threshold4_q[c]));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      admit_ok_q <= '0;
+      admit_ok_q   <= '0;
+      admit_wait_q <= '0;
     end else begin
-      admit_ok_q <= admit_ok_d;
+      admit_ok_q   <= admit_ok_d;
+      admit_wait_q <= admit_wait_d;
     end
   end
 
@@ -626,6 +653,7 @@ module evb_admit
   );
 
   assign admit_ok_o      = admit_ok_q;
+  assign admit_wait_o    = admit_wait_q;
   assign release_count_o = release_count_q;
   assign reservable_o    = reservable_q;
 
@@ -695,14 +723,17 @@ module evb_admit
   `EVB_ASSERT(AllocatedCellsCovered, (reinit_recent_q == '0) && !reinit_i |-> allocated_covered)
   `EVB_ASSERT(HoldOnlyWhenAdmitted, hold_valid_i |-> admit_ok_last_q[hold_cls_i])
   `EVB_ASSERT(PendingMatchesHistory, pending_all_q == history_total)
-  `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, release_count_o, reservable_o, mon_room_o,
-                                   mon_charged_o, spy_room_o, spy_charged_o})
+  `EVB_ASSERT_KNOWN(OutputsKnown, {admit_ok_o, admit_wait_o, release_count_o, reservable_o,
+                                   mon_room_o, mon_charged_o, spy_room_o, spy_charged_o})
+  `EVB_ASSERT(AdmitOrWait, (admit_ok_q & admit_wait_q) == '0)
 
   // Check the blackout
   `EVB_COVER(AdmitAfterBlackout, charge_blackout_end && (admit_ok_d != '0))
   `EVB_ASSERT_KNOWN(HoldKnown, hold_valid_i ? hold_cls_i : '0)
   `EVB_COVER(BackToBackHolds, hold_valid_i && hold_history_q[0].valid)
   `EVB_COVER(AdmitThroughPool, admit_ok_q != '0 && below_threshold4_q != '0)
+  `EVB_COVER(WaitWhileSettling, (admit_wait_q != '0) && (settle_q != '0))
+  `EVB_COVER(WaitThroughBlackout, (admit_wait_q != '0) && (settle_q == '0) && charge_blackout)
   `EVB_ASSERT_INIT(FourClasses, NumClasses == 4)
 
 endmodule

@@ -44,6 +44,7 @@ module tb_evb_admit;
   cfg_t cfg;
   logic reinit;
   logic [NumClasses-1:0] admit_ok;
+  logic [NumClasses-1:0] admit_wait;
   logic hold_valid;
   class_t hold_cls;
   logic share_return_valid;
@@ -121,6 +122,7 @@ module tb_evb_admit;
       .cfg_i(cfg),
       .reinit_i(reinit),
       .admit_ok_o(admit_ok),
+      .admit_wait_o(admit_wait),
       .hold_valid_i(hold_valid),
       .hold_cls_i(hold_cls),
       .share_return_valid_i(share_return_valid),
@@ -234,19 +236,36 @@ module tb_evb_admit;
     return ((after - shared_use(c)) + in_flight <= free) && below;
   endfunction
 
-  // Cells class c could still reserve
-  function automatic longint ideal_reservable(int c);
+  // An event of the given cells fits the reserve of class c, or the free
+  // shared cells with the shared use after it below alpha times the free
+  // shared cells before it
+  function automatic bit fits_event(int c, longint cells);
+    longint after;
     longint free;
-    longint scaled;
-    longint room;
-    longint total;
-    free = free_shared();
-    if (alpha_log2(c) >= 0) scaled = free * (longint'(1) << alpha_log2(c));
-    else scaled = free >>> -alpha_log2(c);
-    room = max0(scaled - shared_use(c));
-    if (room > max0(free)) room = max0(free);
-    total = max0(reserve_of(c) - used[c]) + room;
-    return (total > NumCells) ? NumCells : total;
+    if (used[c] + cells <= reserve_of(c)) return 1;
+    after = max0(used[c] + cells - reserve_of(c));
+    free  = free_shared();
+    if (after - shared_use(c) > free) return 0;
+    if (alpha_log2(c) >= 0) return after < (free * (longint'(1) << alpha_log2(c)));
+    return (after * (longint'(1) << -alpha_log2(c))) < free;
+  endfunction
+
+  // Cells class c could still reserve: the largest event that fits, found
+  // by bisection, at most the buffer
+  function automatic longint ideal_reservable(int c);
+    longint low;
+    longint high;
+    if (!fits_event(c, 0)) return 0;
+    if (fits_event(c, NumCells)) return NumCells;
+    low  = 0;
+    high = NumCells;
+    while (high - low > 1) begin
+      longint middle;
+      middle = (low + high) / 2;
+      if (fits_event(c, middle)) low = middle;
+      else high = middle;
+    end
+    return low;
   endfunction
 
   // BUSY cause 0 watches the enabled lossless classes
@@ -437,6 +456,8 @@ module tb_evb_admit;
   task automatic check_safety();
     longint total;
     total = 0;
+    if ((admit_ok & admit_wait) != '0) fail("a class both admitted and waiting");
+    if (admit_wait != '0 && cfg.invalid) fail("admission waits with an invalid configuration");
     for (int c = 0; c < NumClasses; c++) begin
       total += used[c];
       if (used[c] < 0) fail($sformatf("reference ledger %0d negative", c));
@@ -570,6 +591,7 @@ module tb_evb_admit;
 
   // Compare the settled outputs with the full rule
   task automatic check_exact(string where, bit with_reservable = 1);
+    if (admit_wait !== '0) fail($sformatf("%s: admission waits at a settled point", where));
     for (int c = 0; c < NumClasses; c++) begin
       exact_checks++;
       if (admit_ok[c] !== ideal_ok(c)) begin
@@ -1036,6 +1058,118 @@ module tb_evb_admit;
     end
   endtask
 
+  // Hold events of a lossless class with a small shared pool until admission
+  // stops, and compare the reservable count with a BUSY level of one maximum
+  // event after each: the count must fall below the level exactly when an
+  // event of the level no longer fits
+  task automatic busy_level_boundary(int signed alpha);
+    int level;
+    int opened;
+    int base;
+    bit refused;
+    level = 8;
+    base  = (alpha < 0) ? (2 * level) << -alpha : 3 * level;
+    for (int pool = base; pool < base + 2 * level; pool++) begin
+      reinitialize();
+      cfg = '0;
+      cfg.port_enable = '1;
+      for (int c = 0; c < NumClasses; c++) begin
+        cfg.cls[c].frag_max_cells = frag_cells_t'(1);
+        cfg.cls[c].expected = port_mask_t'(1);
+        cfg.cls[c].alpha_log2 = 3'(alpha);
+      end
+      cfg.cls[0].lossless = 1'b1;
+      cfg.cls[0].expected = port_mask_t'(4'hF);
+      cfg.cls[0].frag_max_cells = frag_cells_t'(level / 4);
+      cfg.cls[1].reserved_cells = cell_count_t'(NumCells - level - pool);
+      derive_config();
+      repeat (QuietCycles) step();
+      opened  = 0;
+      refused = 0;
+      for (int i = 0; i < 16; i++) begin
+        string where;
+        where = $sformatf("BUSY level alpha 2^%0d pool %0d after %0d events", alpha, pool, opened);
+        check_exact(where);
+        exact_checks++;
+        if ((longint'(reservable[0]) < level) != !fits_event(0, level)) begin
+          fail($sformatf(
+               "%s: reservable %0d against a level of %0d, an event of the level %s",
+               where,
+               reservable[0],
+               level,
+               fits_event(
+                   0, level
+               ) ? "fits" : "does not fit"
+               ));
+        end
+        if (admit_ok[0] !== 1'b1) begin
+          refused = 1;
+          break;
+        end
+        open_event(0);
+        opened++;
+        step();
+        drive_idle();
+        repeat (QuietCycles) step();
+      end
+      if (opened < 2 || !refused) begin
+        fail($sformatf(
+             "alpha 2^%0d pool %0d: %0d events opened, refused %b", alpha, pool, opened, refused));
+      end
+    end
+  endtask
+
+  // A settle that ends on a real shortage must still move the release count,
+  // because a port may hold a retry taken while admission waited
+  task automatic settle_end_shortage_check();
+    wake_count_t count_in_wait;
+    int waited;
+    reinitialize();
+    large_event_config();
+    repeat (QuietCycles) step();
+    for (int i = 0; i < MaxEvents && admit_ok != '0; i++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (admit_ok[c]) begin
+          open_event(c);
+          break;
+        end
+      end
+      step();
+      drive_idle();
+      repeat (QuietCycles) step();
+    end
+    check_exact("buffer held before a configuration change");
+    cfg.cls[2].alpha_log2 = 3'd2;
+    derive_config();
+    step();
+    count_in_wait = release_count;
+    waited = 0;
+    while (admit_wait != '0 && waited < 4 * WakeLimit) begin
+      if (admit_wait != '1)
+        fail($sformatf("settle with the buffer held: wait flags %b", admit_wait));
+      count_in_wait = release_count;
+      step();
+      waited++;
+    end
+    if (waited == 0 || admit_wait != '0) begin
+      fail($sformatf("settle with the buffer held: waited %0d cycles", waited));
+    end
+    if (admit_ok != '0) fail("settle with the buffer held: admitted after the settle time");
+    waited = 0;
+    while (release_count == count_in_wait && waited < WakeLimit) begin
+      step();
+      waited++;
+    end
+    wake_checks++;
+    if (release_count == count_in_wait) fail("settle with the buffer held: release count stayed");
+    else
+      $display(
+          "tb_evb_admit: wait ended on a shortage, release count moved after %0d cycles", waited
+      );
+    repeat (QuietCycles) step();
+    check_exact("after a settle with the buffer held");
+  endtask
+
   // Drop every event and reinitialize the ledgers, as after a leak
   task automatic reinitialize();
     drive_idle();
@@ -1059,10 +1193,13 @@ module tb_evb_admit;
 
   // Wait out the settle time; once admission is back, the release count must
   // differ from its value in the last refused cycle, or a port that took a
-  // retry then would wait forever
-  task automatic settle_wake_check(string where);
+  // retry then would wait forever. While admission is off for the settle time
+  // or a charge in flight, every class must be flagged as waiting, and after a
+  // reinit none.
+  task automatic settle_wake_check(string where, bit expect_wait);
     wake_count_t refused_count;
     int waited;
+    int wait_cycles;
     drive_idle();
     waited = 0;
     while (admit_ok != '0 && waited < WakeLimit) begin
@@ -1075,11 +1212,17 @@ module tb_evb_admit;
     end
     refused_count = release_count;
     waited = 0;
+    wait_cycles = 0;
     while (admit_ok == '0 && waited < 4 * WakeLimit) begin
       refused_count = release_count;
+      if (admit_wait != (expect_wait ? '1 : '0)) begin
+        fail($sformatf("%s: admission off with wait flags %b", where, admit_wait));
+      end
+      if (admit_wait != '0) wait_cycles++;
       step();
       waited++;
     end
+    if (expect_wait && wait_cycles == 0) fail($sformatf("%s: no cycle of waiting seen", where));
     if (admit_ok == '0) begin
       fail($sformatf("%s: admission did not come back", where));
       return;
@@ -1363,7 +1506,7 @@ module tb_evb_admit;
     settle("before a charge");
     if (admit_ok == '0) fail("no admission before a charge");
     charge_cycle(1, 0);
-    settle_wake_check("charge in flight");
+    settle_wake_check("charge in flight", 1);
     settle("after the charge settled");
   endtask
 
@@ -1655,7 +1798,7 @@ module tb_evb_admit;
     settle("before a spy charge");
     if (admit_ok == '0) fail("no admission before a spy charge");
     charge_both(0, 0, 1, "spy charge in flight");
-    settle_wake_check("spy charge in flight");
+    settle_wake_check("spy charge in flight", 1);
     settle("after the spy charge settled");
 
     // A spy charge of its whole room, alone or beside a copy's, meets the
@@ -2046,6 +2189,7 @@ module tb_evb_admit;
             alpha, style, holds, pool_admits, threshold_refusals, charge_count, errors);
       end
       threshold_boundary(alpha);
+      busy_level_boundary(alpha);
     end
 
     monitor_cases();
@@ -2120,7 +2264,8 @@ module tb_evb_admit;
     clear_reference();
     @(negedge clk);
     rst_n = 1'b1;
-    settle_wake_check("settle after reset");
+    step();
+    settle_wake_check("settle after reset", 1);
 
     for (int i = 0; i < MaxEvents && admit_ok != '0; i++) begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -2138,13 +2283,14 @@ module tb_evb_admit;
     step();
     reinit = 1'b0;
     clear_reference();
-    settle_wake_check("reinit with the buffer held");
+    settle_wake_check("reinit with the buffer held", 0);
 
     cfg.cls[2].alpha_log2 = 3'd1;
     derive_config();
-    settle_wake_check("settle after a configuration change");
+    settle_wake_check("settle after a configuration change", 1);
     repeat (QuietCycles) step();
     check_exact("after the settle checks");
+    settle_end_shortage_check();
 
     check_spy_run();
     $display("tb_evb_admit: %0d charges, %0d returns, %0d keep credits, %0d held frees",
