@@ -721,9 +721,17 @@ A refused open depends on the class:
   until cells, a handle or a table entry are released or another event
   opens. An open wakes it because the header can belong to the event that
   opened, and its port must then join it before the close.
-* Lossy: the whole event is dropped. Its fragments are dropped and counted,
-  and the event is counted as refused. A lossy class never sends part of an
-  event because of space.
+* Lossy: the whole event is dropped, but only for a shortage of cells,
+  handles or table room. Its fragments are dropped and counted, and the event
+  is counted as refused. A lossy class never sends part of an event because
+  of space.
+
+Admission is held off for up to 11 cycles after reset and after a
+configuration load that changes a class's reservation, maximum event size,
+``LOSSLESS`` bit or ``ALPHA_LOG2``, or a charge cap, and for 4 cycles after
+a monitoring or spy charge. While it is held off, a header is answered retry
+and an accept waits, for a lossy class as for a lossless one, and both are
+decided again when the hold ends.
 
 Timeouts and partial events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -740,8 +748,8 @@ An event that opens by a trigger accept opens within 12 cycles of the accept's
 transfer unless the accept waits for admission. An event that opens by a
 header opens within 12 cycles of the transfer of the header's word 2, plus
 one cycle for each header of another port that the table takes ahead of it,
-unless the header is answered retry (for space, for an out-of-order place or
-to wait for agreement). The table takes the headers of the ports in turn, so
+unless the header is answered retry (for space, while admission is held
+off, for an out-of-order place or to wait for agreement). The table takes the headers of the ports in turn, so
 at most one header of each other port is taken ahead of it.
 
 Output order and destinations
