@@ -653,3 +653,66 @@ time.
      - Low
      - The specification states it, for copies as well.
      - Stated only. No test depends on the window.
+
+Review of the early fragment close
+----------------------------------
+
+A fragment used to close only once its last cell was written, so 16 ports
+that end fragments with cells in the same cycle left up to 32 cells for the
+two write slots, and the last close came about 16 cycles after the last
+trailer. The change closes a fragment once its trailer is checked and keeps
+its descriptor pending until it is written. The changed text was reviewed
+before its RTL was written, by a reader who had only the requirements and
+that text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Sixteen ports close in one cycle. A close path that takes one close
+       per cycle would finish later than the write slots do today.
+     - Target
+     - None needed. The done flags, the grant returns of admission and the
+       statistics already take a close from every port in the same cycle,
+       which the text did not say.
+     - ``tb/latency_cells``
+   * - A port ends event A's fragment with many cells and, right behind it,
+       an empty fragment of event B. B cannot enter the back record until A's
+       descriptor is written, so B closes up to 16 cycles after its trailer.
+     - Target
+     - A fragment that has ended in the front record closes at once behind a
+       pending back record, so a port holds up to two pending descriptors. A
+       descriptor bank refuses reads of the first pending handle and, while
+       a second one waits, every read.
+     - ``tb/latency_follow``, ``ingress/ingress_close_backlog``
+   * - A forward-partial event times out without port 3, is sent and
+       unlinked. Port 3 then closes late with its descriptor pending. If the
+       handle returned to the pool then, a new event could take it before the
+       late descriptor is written into it.
+     - Data loss
+     - A late port stays in the seen mask, so the handle already waits for
+       the walker's read of its descriptor, which the bank refuses while it
+       is pending. The handle pool also holds a release while any port has a
+       pending descriptor of that handle, and an assertion checks it.
+     - ``event_table/event_table_release_pending``,
+       ``NoReleaseWithPendingDesc`` in every test
+   * - A reader granted the descriptor in the cycle after its write follows
+       the chain links at once. A link write still queued at the port would
+       be missed.
+     - Data loss
+     - The descriptor is written only once the port's own link queue is
+       empty, so every link write is in the link banks or their queues,
+       which link reads search.
+     - ``frag_store/frag_store_seed1`` to ``_seed3``, ``tb/latency_cells``
+   * - An output can now wait for a pending descriptor before any fragment
+       of an event, not only the first, and the text placed the wait before
+       the first payload beat only.
+     - Low
+     - The specification states that the beats of an event can be separated
+       by cycles with ``evt_tvalid_o`` low. The bound from completion to
+       emission counts to the header beat only, so no proof changes.
+     - Stated only
