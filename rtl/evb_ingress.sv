@@ -45,6 +45,7 @@ module evb_ingress
     output handle_t desc_handle_o,
     output desc_t   desc_o,
     input  logic    desc_ready_i,
+    output desc_pending_t desc_pending_o,
 
     // Fragment close
     output logic        close_valid_o,
@@ -110,8 +111,14 @@ module evb_ingress
 
   // Fragment being finished
   logic back_valid_q;
+  logic back_closed_q;
   back_t back_q;
   back_t back_final;
+  back_t front_record;
+  back_t close_record;
+  logic close_back;
+  logic close_front;
+  logic front_cut;
   logic cells_cut;
   logic answered;
   frag_cells_t grant_now;
@@ -423,6 +430,9 @@ module evb_ingress
     if (move || drop_done) begin
       front_d.state  = FrontIdle;
       front_d.lookup = LookupIdle;
+      front_d.closed = 1'b0;
+    end else if (close_front) begin
+      front_d.closed = 1'b1;
     end
   end
 
@@ -560,23 +570,61 @@ module evb_ingress
   // Hold the fragment being finished
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_valid_q <= 1'b0;
-      back_q       <= '0;
+      back_valid_q  <= 1'b0;
+      back_closed_q <= 1'b0;
+      back_q        <= '0;
     end else if (move) begin
-      back_valid_q <= 1'b1;
-      back_q       <= back_final;
-    end else if (desc_done) begin
-      back_valid_q <= 1'b0;
+      back_valid_q  <= 1'b1;
+      back_closed_q <= front_q.closed;
+      back_q        <= back_final;
+    end else begin
+      if (desc_done) begin
+        back_valid_q <= 1'b0;
+      end
+      if (close_back) begin
+        back_closed_q <= 1'b1;
+      end
     end
   end
 
-  // Close in the cycle the descriptor is taken. The descriptor write lands on the same edge as
-  // the done flag, and nothing reads it until the event has been committed some cycles later.
-  assign close_valid_o        = desc_done;
-  assign close_o.handle       = back_q.handle;
-  assign close_o.cls          = back_q.event_cls;
-  assign close_o.unused_grant = back_q.unused;
-  assign close_o.fragment_error = back_q.flags.crc_error || back_q.flags.length_error;
+  // Form the record of an ended fragment that waits in front of the back record
+  always_comb begin
+    front_cut = front_q.cells_seen > front_q.grant;
+    front_record.handle = front_q.handle;
+    front_record.cls = front_q.cls;
+    front_record.event_cls = front_q.event_cls;
+    front_record.grant = front_q.grant;
+    front_record.cells = front_cut ? front_q.grant : front_q.cells_seen;
+    front_record.unused = front_cut ? '0 : front_q.grant - front_q.cells_seen;
+    front_record.stored_words = front_cut ? (length_t'(front_q.grant) << OffsetW) :
+        front_q.body_count;
+    front_record.length = front_q.length;
+    front_record.bcid = front_q.bcid;
+    front_record.flags.crc_error = front_q.crc_error;
+    front_record.flags.length_error = front_q.length_error;
+    front_record.flags.bcid_range = front_q.bcid_range;
+    front_record.flags.bcid_mismatch = front_q.bcid_mismatch;
+    front_record.flags.truncated = front_q.truncated || front_cut;
+  end
+
+  // Close a fragment once its trailer is checked, before its last cells are written. The back
+  // record closes first, then an ended fragment that waits for it, so a port has at most two
+  // closed descriptors not yet written. Both handles are registered for the descriptor banks.
+  assign close_back = back_valid_q && !back_closed_q;
+  assign close_front = back_valid_q && back_closed_q && !front_q.closed &&
+      (front_q.state == FrontEnded) && (front_q.lookup == LookupDone) && front_q.accepted;
+  assign close_record = close_back ? back_q : front_record;
+
+  assign close_valid_o = close_back || close_front;
+  assign close_o.handle = close_record.handle;
+  assign close_o.cls = close_record.event_cls;
+  assign close_o.unused_grant = close_record.unused;
+  assign close_o.fragment_error = close_record.flags.crc_error || close_record.flags.length_error;
+
+  assign desc_pending_o.back_valid = back_valid_q;
+  assign desc_pending_o.back_handle = back_q.handle;
+  assign desc_pending_o.front_valid = front_q.closed;
+  assign desc_pending_o.front_handle = front_q.handle;
 
   // Pulse the close statistics a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -584,14 +632,15 @@ module evb_ingress
       close_valid_q <= 1'b0;
       close_stat_q  <= '0;
     end else begin
-      close_valid_q <= desc_done;
-      if (desc_done) begin
+      close_valid_q <= close_valid_o;
+      if (close_valid_o) begin
         close_stat_q <= '0;
         close_stat_q.accepted <= 1'b1;
-        close_stat_q.flagged       <= back_q.flags.crc_error || back_q.flags.length_error ||
-            back_q.flags.bcid_range || back_q.flags.bcid_mismatch;
-        close_stat_q.truncated <= back_q.flags.truncated;
-        close_stat_q.cls <= back_q.cls;
+        close_stat_q.flagged <= close_record.flags.crc_error ||
+            close_record.flags.length_error || close_record.flags.bcid_range ||
+            close_record.flags.bcid_mismatch;
+        close_stat_q.truncated <= close_record.flags.truncated;
+        close_stat_q.cls <= close_record.cls;
       end
     end
   end
@@ -633,11 +682,13 @@ module evb_ingress
   assign in_fragment_o = !in_empty || (front_q.state != FrontIdle) || back_valid_q ||
       close_valid_q || front_stat_valid_q;
 
-  // The configuration fields of other units, the queue status and most header fields at the port
-  // are not needed here.
+  // The configuration fields of other units, the queue status, most header fields at the port
+  // and the descriptor fields of the close record are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{cfg_i, rsp_i.port, in_count, in_full, port_word2};
+  assign unused = ^{cfg_i, rsp_i.port, in_count, in_full, port_word2, close_record.grant,
+                    close_record.cells, close_record.stored_words, close_record.length,
+                    close_record.bcid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the handshakes
@@ -645,7 +696,9 @@ module evb_ingress
   `EVB_ASSERT(CellHeld, cell_valid_o && !cell_ready_i |=> cell_valid_o && $stable(cell_data_o))
   `EVB_ASSERT(DescHeld, desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable
                         ({desc_handle_o, desc_o}))
-  `EVB_ASSERT(CloseWithDesc, close_valid_o == desc_done)
+  `EVB_ASSERT(DescAfterClose, desc_done |-> back_closed_q || close_back)
+  `EVB_ASSERT(FrontClosedBehindBack, front_q.closed |-> back_valid_q || move)
+  `EVB_ASSERT(ClosedFrontAccepted, front_q.closed |-> front_q.accepted && (front_q.state == FrontEnded))
   `EVB_ASSERT(ResponseWhileWaiting, rsp_valid_i |-> front_q.lookup == LookupWait)
   `EVB_ASSERT(ResponseForThisPort, rsp_valid_i |-> rsp_i.port == ThisPort)
   `EVB_ASSERT(NoTransferWhileHeld, hold_q |-> !s_tready_o)
@@ -674,6 +727,8 @@ module evb_ingress
   `EVB_COVER(RetryResent, (front_q.lookup == LookupRetry) && (front_d.lookup == LookupSend))
   `EVB_COVER(HandOnAtTrailer, move && (front_q.state == FrontBody))
   `EVB_COVER(TruncatedFragment, move && back_final.flags.truncated)
+  `EVB_COVER(CloseBeforeDesc, close_back && !desc_done)
+  `EVB_COVER(CloseBehindPending, close_front)
 
   `EVB_ASSERT_INIT(PortInRange, PortIndex < NumPorts)
 

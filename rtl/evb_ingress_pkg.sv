@@ -86,6 +86,7 @@ package evb_ingress_pkg;
     logic          retried;
     retry_time_t   retry_time;
     logic          wait_expired;
+    logic          closed;
   } front_t;
 
   // Accepted fragment whose cells, links and descriptor are being finished
@@ -101,6 +102,14 @@ package evb_ingress_pkg;
     bcid_t       bcid;
     frag_flags_t flags;
   } back_t;
+
+  // Handles whose descriptor a port has closed and not yet written
+  typedef struct packed {
+    logic    back_valid;
+    handle_t back_handle;
+    logic    front_valid;
+    handle_t front_handle;
+  } desc_pending_t;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

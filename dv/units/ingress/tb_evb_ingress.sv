@@ -3,6 +3,7 @@
 module tb_evb_ingress;
 
   import evb_pkg::*;
+  import evb_ingress_pkg::*;
 
   localparam int unsigned PortUnderTest = (NumPorts > 3) ? 3 : NumPorts - 1;
   localparam int unsigned FragMaxCells = 256;
@@ -189,6 +190,8 @@ module tb_evb_ingress;
   logic desc_ready;
   logic close_valid;
   frag_close_t close;
+  desc_pending_t desc_pending;
+  frag_close_t close_queue[$];
   logic in_fragment;
   ingress_stat_t stat;
 
@@ -222,6 +225,7 @@ module tb_evb_ingress;
       .desc_handle_o    (desc_handle),
       .desc_o           (desc),
       .desc_ready_i     (desc_ready),
+      .desc_pending_o   (desc_pending),
       .close_valid_o    (close_valid),
       .close_o          (close),
       .in_fragment_o    (in_fragment),
@@ -267,13 +271,15 @@ module tb_evb_ingress;
   longint taken_cycles;
   longint stall_cycles;
   int unsigned trailer_times[$];
+  bit trailer_empty[$];
+  bit empty_only;
   bit measure_latency;
 
   // Trailer in to close out with every sink ready and addresses back in 1 to 2 cycles. The
   // maximum covers a last cell that waits for the two-write window, and also holds for short
   // fragments because their trailers wait for the answer. The minimum is for fragments with cells.
   localparam int TrailerToCloseMin = 4;
-  localparam int TrailerToCloseMax = 7;
+  localparam int TrailerToCloseMax = 4;
 
   // Final answer to the trailer of an empty fragment offered back to back
   localparam int AnswerToTrailerMax = 1;
@@ -438,10 +444,13 @@ module tb_evb_ingress;
         end
       end
       if (s_tvalid && s_tready) begin
-        check_trailer_hold(stream_owner.pop_front(), stream_position.pop_front());
+        Fragment owner;
+        owner = stream_owner.pop_front();
+        check_trailer_hold(owner, stream_position.pop_front());
         void'(stream_queue.pop_front());
         if (s_tlast) begin
           trailer_times.push_back(cycle);
+          trailer_empty.push_back(owner.words.size() == 4);
         end
       end
       if (stream_queue.size() != 0 && ((s_tvalid && !s_tready) || ($urandom_range(
@@ -822,15 +831,6 @@ module tb_evb_ingress;
       link_map.delete(cells[k]);
       free_pool.push_back(cells[k]);
     end
-    // Trailer to close, when every fragment in flight is accepted
-    if (measure_latency && trailer_times.size() != 0) begin
-      int latency;
-      latency = int'(cycle - trailer_times.pop_front());
-      if (got.cells != '0) begin
-        latency_min = (latency < latency_min) ? latency : latency_min;
-      end
-      latency_max = (latency > latency_max) ? latency : latency_max;
-    end
     checked_fragments++;
   endtask
 
@@ -848,14 +848,41 @@ module tb_evb_ingress;
         end
       end
 
-      if (desc_valid && desc_ready) begin
-        if (!close_valid) begin
-          fail("no close in the cycle of the descriptor");
-        end else begin
-          check_fragment(desc_handle, desc, close);
+      // Check that every closed descriptor not yet written is reported pending
+      foreach (close_queue[i]) begin
+        if (!((desc_pending.back_valid && desc_pending.back_handle == close_queue[i].handle) ||
+              (desc_pending.front_valid && desc_pending.front_handle == close_queue[i].handle))) begin
+          fail($sformatf("closed handle %0d not reported pending", close_queue[i].handle));
         end
-      end else if (close_valid) begin
-        fail("close without a descriptor");
+      end
+
+      // Queue each close, then match the descriptors to the closes in order
+      if (close_valid) begin
+        if (close_queue.size() >= 2) begin
+          fail("third close before a descriptor");
+        end
+        close_queue.push_back(close);
+
+        // Trailer to close, when every fragment in flight is accepted
+        if (measure_latency && trailer_times.size() != 0) begin
+          int latency;
+          latency = int'(cycle - trailer_times.pop_front());
+          if (trailer_empty.pop_front() || !empty_only) begin
+            latency_min = (latency < latency_min) ? latency : latency_min;
+            latency_max = (latency > latency_max) ? latency : latency_max;
+          end
+        end
+      end
+      if (desc_valid && desc_ready) begin
+        if (close_queue.size() == 0) begin
+          fail("descriptor before its close");
+        end else if (close_queue[0].handle != desc_handle) begin
+          fail($sformatf("descriptor of handle %0d, oldest close names %0d", desc_handle,
+                         close_queue[0].handle));
+          void'(close_queue.pop_front());
+        end else begin
+          check_fragment(desc_handle, desc, close_queue.pop_front());
+        end
       end
       desc_ready <= ($urandom_range(1, 100) <= desc_ready_percent);
 
@@ -958,6 +985,7 @@ module tb_evb_ingress;
     stream_owner.delete();
     stream_position.delete();
     answer_queue.delete();
+    close_queue.delete();
     lookup_queue.delete();
     accept_queue.delete();
     cell_mem.delete();
@@ -970,6 +998,49 @@ module tb_evb_ingress;
     expected = '{default: 0};
     observed = '{default: 0};
     repeat (cycles) @(posedge clk);
+  endtask
+
+  // Test: an empty fragment closes at its trailer while the cells of the fragment ahead of it
+  // wait for the buffer. A fragment with payload can wait for a packer slot before its trailer
+  // leaves the input queue, so only the empty ones are timed.
+  task automatic test_close_backlog();
+    int closed_behind;
+    set_environment(100, 6, 100, 100, 100, 4, 4, 2);
+    trailer_times.delete();
+    trailer_empty.delete();
+    empty_only = 1'b1;
+    measure_latency = 1'b1;
+    latency_min = 1 << 30;
+    latency_max = 0;
+    closed_behind = 0;
+    fork
+      begin
+        for (int i = 0; i < 80; i++) begin
+          send(Fragment::build(32'h4000 + i, $urandom_range(9, 70)));
+          send(Fragment::build(32'h5000 + i, 0));
+        end
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (desc_pending.back_valid && desc_pending.front_valid) closed_behind++;
+        end
+      end
+    join_any
+    drain("close backlog");
+    disable fork;
+    $display("%0d: empty fragments close %0d to %0d cycles after the trailer, cells 6%% ready",
+             cycle, latency_min, latency_max);
+    if (latency_max > TrailerToCloseMax) begin
+      fail($sformatf("trailer to close up to %0d cycles while cells wait, limit %0d", latency_max,
+                     TrailerToCloseMax));
+    end
+    empty_only = 1'b0;
+    $display("%0d: %0d cycles with a second closed descriptor pending", cycle, closed_behind);
+    if (closed_behind == 0) begin
+      fail("no fragment closed behind a pending descriptor");
+    end
+    measure_latency = 1'b0;
   endtask
 
   // Test: payload lengths around the cell size and the maximum
@@ -1007,6 +1078,7 @@ module tb_evb_ingress;
     end
     set_environment(100, 100, 100, 100, 100, latency, latency, 2);
     trailer_times.delete();
+    trailer_empty.delete();
     measure_latency = 1'b1;
     latency_min = 1 << 30;
     latency_max = 0;
@@ -1483,6 +1555,7 @@ module tb_evb_ingress;
     case (test_name)
       "lengths": test_lengths();
       "back_to_back": test_back_to_back();
+      "close_backlog": test_close_backlog();
       "errors": test_errors();
       "duplicate": test_duplicate();
       "truncation": test_truncation();
