@@ -4,6 +4,7 @@
 
 module evb_desc_store
   import evb_pkg::*;
+  import evb_ingress_pkg::*;
 #(
     parameter int unsigned NumReaders = NumDests + 1
 ) (
@@ -11,10 +12,11 @@ module evb_desc_store
     input logic rst_ni,
 
     // Writes, one bank per port
-    input  port_mask_t                wr_valid_i,
-    input  handle_t    [NumPorts-1:0] wr_handle_i,
-    input  desc_t      [NumPorts-1:0] wr_i,
-    output port_mask_t                wr_ready_o,
+    input  port_mask_t                   wr_valid_i,
+    input  handle_t       [NumPorts-1:0] wr_handle_i,
+    input  desc_t         [NumPorts-1:0] wr_i,
+    output port_mask_t                   wr_ready_o,
+    input  desc_pending_t [NumPorts-1:0] pending_i,
 
     // Reads, returned in order per reader
     input  logic    [NumReaders-1:0] rd_valid_i,
@@ -37,6 +39,7 @@ module evb_desc_store
   } return_stage_t;
 
   // Per-bank arbitration of the reads
+  reader_mask_t  [  NumPorts-1:0]                  pending_hit;
   reader_mask_t  [  NumPorts-1:0]                  request;
   reader_mask_t  [  NumPorts-1:0]                  grant;
   logic          [  NumPorts-1:0]                  grant_valid;
@@ -50,14 +53,24 @@ module evb_desc_store
   logic          [NumReaders-1:0]                  return_valid_q;
   desc_t         [NumReaders-1:0]                  return_q;
 
-  // The port write always takes its bank, so the close of a fragment does not wait on the
+  // The port write always takes its bank, so a pending descriptor does not wait on the
   // output reads. A port writes at most one descriptor per fragment, which leaves its bank
   // to the reads in at least three cycles of four.
   for (genvar b = 0; b < NumPorts; b++) begin : gen_bank
+    // Refuse a read of a descriptor that is closed and not yet written, as if another reader had
+    // won the bank. While a second one waits behind it, the whole bank is refused, which keeps
+    // one handle compare per reader in front of the arbiter.
+    always_comb begin
+      for (int unsigned r = 0; r < NumReaders; r++) begin
+        pending_hit[b][r] = pending_i[b].back_valid && (rd_handle_i[r] == pending_i[b].back_handle);
+      end
+    end
+
     // Collect the reads for this bank
     always_comb begin
       for (int unsigned r = 0; r < NumReaders; r++) begin
-        request[b][r] = rd_valid_i[r] && rd_port_i[r] == port_t'(b) && !wr_valid_i[b];
+        request[b][r] = rd_valid_i[r] && rd_port_i[r] == port_t'(b) && !wr_valid_i[b] &&
+            !pending_hit[b][r] && !pending_i[b].front_valid;
       end
     end
 
@@ -140,8 +153,16 @@ module evb_desc_store
   // Check the handshakes
   for (genvar b = 0; b < NumPorts; b++) begin : gen_write_checks
     `EVB_ASSERT(ReadNeverMeetsWrite, grant_valid[b] |-> !wr_valid_i[b])
+    `EVB_ASSERT(SecondPendingMovesUp,
+                pending_i[b].front_valid && !pending_i[b].back_valid |=> pending_i[b].back_valid)
   end
   for (genvar r = 0; r < NumReaders; r++) begin : gen_read_checks
+    `EVB_ASSERT(NoReadOfPending,
+                rd_ready_o[r] |->
+                    !(pending_i[rd_port_i[r]].back_valid &&
+                      rd_handle_i[r] == pending_i[rd_port_i[r]].back_handle) &&
+                    !(pending_i[rd_port_i[r]].front_valid &&
+                      rd_handle_i[r] == pending_i[rd_port_i[r]].front_handle))
     `EVB_ASSERT(ReadHeld,
                 rd_valid_i[r] && !rd_ready_o[r] |=> rd_valid_i[r] && $stable(
                     rd_port_i[r]

@@ -4,15 +4,17 @@
 
 module evb_frag_store
   import evb_pkg::*;
+  import evb_ingress_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
     // Descriptor writes, one bank per port
-    input  port_mask_t                desc_wr_valid_i,
-    input  handle_t    [NumPorts-1:0] desc_wr_handle_i,
-    input  desc_t      [NumPorts-1:0] desc_wr_i,
-    output port_mask_t                desc_wr_ready_o,
+    input  port_mask_t                   desc_wr_valid_i,
+    input  handle_t       [NumPorts-1:0] desc_wr_handle_i,
+    input  desc_t         [NumPorts-1:0] desc_wr_i,
+    output port_mask_t                   desc_wr_ready_o,
+    input  desc_pending_t [NumPorts-1:0] desc_pending_i,
 
     // Descriptor reads by the egresses
     input  logic    [NumDests-1:0] desc_rd_valid_i,
@@ -132,6 +134,7 @@ module evb_frag_store
       .wr_handle_i   (desc_wr_handle_i),
       .wr_i          (desc_wr_i),
       .wr_ready_o    (desc_wr_ready_o),
+      .pending_i     (desc_pending_i),
       .rd_valid_i    (reader_valid),
       .rd_port_i     (reader_port),
       .rd_handle_i   (reader_handle),

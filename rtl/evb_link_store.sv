@@ -283,8 +283,9 @@ module evb_link_store
   // read. The RAM registers every access and performs it a cycle later, in
   // the order of the choices, so a drain chosen before the read has reached
   // the RAM when the read does. Link writes accepted from the read cycle on
-  // are not needed, since a cell is read only after its fragment has closed,
-  // and a port closes after its link writes.
+  // are not needed, since a cell is read only after the descriptor of its
+  // fragment has been read, and a port writes the descriptor only once every
+  // link write of the fragment has left its own queue for these.
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       stage_d[s].valid     = slot_valid[s];

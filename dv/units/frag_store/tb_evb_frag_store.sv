@@ -63,6 +63,8 @@ module tb_evb_frag_store;
 
   // DUT ports
   port_mask_t                        desc_wr_valid;
+  evb_ingress_pkg::desc_pending_t [NumPorts-1:0] pending_rec;
+  int                                pending_refused;
   handle_t      [      NumPorts-1:0] desc_wr_handle;
   desc_t        [      NumPorts-1:0] desc_wr;
   port_mask_t                        desc_wr_ready;
@@ -171,6 +173,7 @@ module tb_evb_frag_store;
       .desc_wr_handle_i   (desc_wr_handle),
       .desc_wr_i          (desc_wr),
       .desc_wr_ready_o    (desc_wr_ready),
+      .desc_pending_i     (pending_rec),
       .desc_rd_valid_i    (desc_rd_valid[NumDests-1:0]),
       .desc_rd_port_i     (desc_rd_port[NumDests-1:0]),
       .desc_rd_handle_i   (desc_rd_handle[NumDests-1:0]),
@@ -406,8 +409,20 @@ module tb_evb_frag_store;
         if (!ref_desc_valid[desc_rd_port[d]][desc_rd_handle[d]]) begin
           fail($sformatf("reader %0d read an unwritten descriptor", d));
         end
+        if (pending_rec[desc_rd_port[d]].back_valid &&
+            pending_rec[desc_rd_port[d]].back_handle == desc_rd_handle[d]) begin
+          fail($sformatf("reader %0d granted handle %0d of port %0d while it is pending", d,
+                         desc_rd_handle[d], desc_rd_port[d]));
+        end
+        if (pending_rec[desc_rd_port[d]].front_valid) begin
+          fail($sformatf("reader %0d granted bank %0d while a second descriptor is pending", d,
+                         desc_rd_port[d]));
+        end
         desc_expect[d].push_back(ref_desc[desc_rd_port[d]][desc_rd_handle[d]]);
         desc_rd_taken[d] = 1'b1;
+      end else if (desc_rd_valid[d] && pending_rec[desc_rd_port[d]].back_valid &&
+                   pending_rec[desc_rd_port[d]].back_handle == desc_rd_handle[d]) begin
+        pending_refused++;
       end
       if (desc_return_valid[d]) begin
         checks++;
@@ -1039,6 +1054,57 @@ module tb_evb_frag_store;
     end
   endtask
 
+  // Hold reads of closed descriptors until their port writes them
+  task automatic phase_pending();
+    int port;
+    handle_t first;
+    handle_t second;
+    handle_t other;
+    int waited;
+    $display("phase: reads of descriptors closed and not yet written");
+    desc_read_rate = 100;
+    desc_write_rate = 100;
+    for (int round = 0; round < 8; round++) begin
+      port = $urandom_range(0, NumPorts - 1);
+      first = handle_t'($urandom_range(0, 9));
+      second = handle_t'($urandom_range(10, 19));
+      other = handle_t'($urandom_range(20, 31));
+      pending_refused = 0;
+
+      // Both records pending: the whole bank waits
+      pending_rec[port] = '{back_valid: 1'b1, back_handle: first, front_valid: 1'b1,
+                            front_handle: second};
+      for (int d = 0; d < NumDescReaders; d++) begin
+        desc_read_t item;
+        item.port = port_t'(port);
+        item.handle = (d % 3 == 0) ? first : ((d % 3 == 1) ? second : other);
+        desc_rd_queue[d].push_back(item);
+      end
+      wait_cycles($urandom_range(5, 20));
+
+      // The second moves up: only the first handle waits
+      pending_rec[port].front_valid = 1'b0;
+      wait_cycles($urandom_range(5, 20));
+
+      // Write the first descriptor and clear it from the cycle after the write
+      queue_desc(port, first, random_desc(), -1);
+      waited = 0;
+      while (desc_pending[port][first] != 0) begin
+        wait_cycles(1);
+        waited++;
+        if (waited > DescWriteBound) begin
+          fail("pending descriptor never written");
+          break;
+        end
+      end
+      pending_rec[port] = '0;
+      wait_quiet("pending reads", 2000);
+      if (pending_refused == 0) begin
+        fail($sformatf("no read of pending handle %0d of port %0d was refused", first, port));
+      end
+    end
+  endtask
+
   task automatic phase_links();
     int writes;
     writes = 0;
@@ -1460,6 +1526,7 @@ module tb_evb_frag_store;
       handle_busy[h] = 1'b0;
     end
     desc_wr_valid = '0;
+    pending_rec = '0;
     desc_wr_handle = '0;
     desc_wr = '0;
     desc_rd_valid = '0;
@@ -1516,6 +1583,7 @@ module tb_evb_frag_store;
     end
 
     phase_descriptors();
+    phase_pending();
     phase_links();
     phase_aging();
     phase_ecc();
