@@ -5,6 +5,7 @@
 module evb_event_table
   import evb_pkg::*;
   import evb_table_pkg::*;
+  import evb_ingress_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -41,8 +42,9 @@ module evb_event_table
     input side_count_t [NumClasses-1:0] out_of_order_freed_i,
 
     // Fragment closes
-    input port_mask_t                 close_valid_i,
-    input frag_close_t [NumPorts-1:0] close_i,
+    input port_mask_t                   close_valid_i,
+    input frag_close_t   [NumPorts-1:0] close_i,
+    input desc_pending_t [NumPorts-1:0] desc_pending_i,
 
     // Close commit
     output logic                            open_valid_o,
@@ -316,6 +318,7 @@ module evb_event_table
       .walk_ready_i          (walk_ready_i),
       .walk_done_valid_i     (walk_done_valid_i),
       .walk_done_handle_i    (walk_done_handle_i),
+      .desc_pending_i        (desc_pending_i),
       .release_valid_o       (handle_release_valid),
       .release_handle_o      (handle_release)
   );

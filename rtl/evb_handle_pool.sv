@@ -5,6 +5,7 @@
 module evb_handle_pool
   import evb_pkg::*;
   import evb_table_pkg::*;
+  import evb_ingress_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -37,6 +38,9 @@ module evb_handle_pool
     input  logic      walk_ready_i,
     input  logic      walk_done_valid_i,
     input  handle_t   walk_done_handle_i,
+
+    // Descriptors closed and not yet written
+    input desc_pending_t [NumPorts-1:0] desc_pending_i,
 
     // Release of a handle
     output logic    release_valid_o,
@@ -126,6 +130,7 @@ module evb_handle_pool
   handle_t release_handle_q;
   logic walk_valid_q;
   walk_job_t walk_q;
+  logic release_pending;
 
   function automatic logic [GroupIndexW:0] lowest_in_group(group_bits_t bits);
     logic [GroupIndexW:0] result;
@@ -408,7 +413,19 @@ module evb_handle_pool
     end
   end
 
-  assign release_valid_o  = release_valid_q;
+  // Hold back a release while a port has still to write a descriptor of the handle. The picked
+  // handle is masked for a cycle as if released and then qualifies again.
+  always_comb begin
+    release_pending = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if ((desc_pending_i[p].back_valid && desc_pending_i[p].back_handle == release_handle_q) ||
+          (desc_pending_i[p].front_valid && desc_pending_i[p].front_handle == release_handle_q)) begin
+        release_pending = 1'b1;
+      end
+    end
+  end
+
+  assign release_valid_o  = release_valid_q && !release_pending;
   assign release_handle_o = release_handle_q;
 
   // Per-handle release conditions
@@ -481,6 +498,15 @@ module evb_handle_pool
       WalkPickReady,
       walk_pick_valid_q |-> in_use_i[walk_pick_q] && settled_i[walk_pick_q] && sched_released_q[walk_pick_q] && covered_i[walk_pick_q] && walk_state_q[walk_pick_q] == WalkNone)
   `EVB_ASSERT(ReleaseFlagExact, |release_group_any_q |-> release_found)
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_pending_checks
+    `EVB_ASSERT(NoReleaseWithPendingDesc,
+                release_valid_o |->
+                    !(desc_pending_i[p].back_valid &&
+                      desc_pending_i[p].back_handle == release_handle_o) &&
+                    !(desc_pending_i[p].front_valid &&
+                      desc_pending_i[p].front_handle == release_handle_o))
+  end
+  `EVB_COVER(ReleaseWaitsForDesc, release_valid_q && release_pending)
   `EVB_ASSERT(ReleaseNotWalked,
               release_valid_o && walk_pick_valid_q |-> release_handle_o != walk_pick_q)
 

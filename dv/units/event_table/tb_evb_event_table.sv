@@ -47,6 +47,8 @@ module tb_evb_event_table;
   side_count_t [C-1:0] out_of_order_freed;
   port_mask_t close_valid;
   frag_close_t [P-1:0] close;
+  evb_ingress_pkg::desc_pending_t [P-1:0] desc_pending;
+  bit pending_hold;
   logic open_valid;
   open_rec_t open_rec;
   logic [H-1:0] complete;
@@ -95,6 +97,7 @@ module tb_evb_event_table;
       .out_of_order_freed_i  (out_of_order_freed),
       .close_valid_i         (close_valid),
       .close_i               (close),
+      .desc_pending_i        (desc_pending),
       .open_valid_o          (open_valid),
       .open_o                (open_rec),
       .complete_o            (complete),
@@ -1580,7 +1583,8 @@ module tb_evb_event_table;
       int free_min, free_max;
       int use_min[C], use_max[C];
       handle_counts(cycle, free_min, free_max, use_min, use_max);
-      if (int'(free_handles) < free_min) begin
+      // The model releases without regard to pending descriptors
+      if (!pending_hold && int'(free_handles) < free_min) begin
         fail($sformatf("free handles %0d below the model %0d", free_handles, free_min));
       end
       if (int'(free_handles) > free_max) begin
@@ -1931,6 +1935,7 @@ module tb_evb_event_table;
     trig = '0;
     close_valid = '0;
     close = '0;
+    desc_pending = '0;
     commit_valid = '0;
     commit = '0;
     sched_release_valid = 1'b0;

@@ -298,6 +298,62 @@ task automatic test_reuse();
 
 endtask
 
+// A handle is not released while a port still has its descriptor to write
+task automatic test_release_pending();
+  int h;
+  int held;
+  $display("release_pending: one expected port, the descriptor of the close still pending");
+  set_config(ModeData, '1, '0, '0, 2);
+  for (int c = 0; c < C; c++) begin
+    cfg.cls[c].expected_enabled = port_mask_t'(1);
+    cfg.cls[c].max_event_cells  = cell_count_t'(2);
+  end
+  auto_close = 1'b0;
+  auto_sched = 1'b0;
+  for (int round = 0; round < 4; round++) begin
+    send_header(0, 32'(6000 + round), 0, 16);
+    wait_cycles(8);
+    expect_rsp(0, DispAccept);
+    h = last_rsp[0].handle;
+
+    // Close with the descriptor pending in the back or the front record
+    if (round % 2 == 0) begin
+      desc_pending[0] = '{back_valid: 1'b1, back_handle: handle_t'(h), front_valid: 1'b0,
+                          front_handle: '0};
+    end else begin
+      desc_pending[0] = '{back_valid: 1'b1, back_handle: handle_t'(h ^ 1), front_valid: 1'b1,
+                          front_handle: handle_t'(h)};
+    end
+    pending_hold = 1'b1;
+    close_fragment(0, h, 0);
+    wait_cycles(40);
+    sched_release(h, 0);
+
+    held = 0;
+    repeat (120) begin
+      wait_cycles(1);
+      if (!dut.in_use[h]) begin
+        fail($sformatf("handle %0d released with its descriptor pending", h));
+        break;
+      end
+      if (dut.u_pool.release_valid_q && dut.u_pool.release_handle_q == handle_t'(h)) held++;
+    end
+    if (held == 0) begin
+      fail($sformatf("handle %0d was never picked for release while pending", h));
+    end
+
+    // Write the descriptor: the handle goes
+    desc_pending[0] = '0;
+    wait_cycles(600);
+    pending_hold = 1'b0;
+    if (dut.in_use[h]) begin
+      fail($sformatf("handle %0d kept after its descriptor was written", h));
+    end
+  end
+  auto_close = 1'b1;
+  auto_sched = 1'b1;
+endtask
+
 // A header joins an open event by ID alone, whatever its class field
 task automatic test_class_field();
   int h;
@@ -1088,6 +1144,7 @@ task automatic run_test();
     "late": test_late();
     "commit_race": test_commit_race();
     "reuse": test_reuse();
+    "release_pending": test_release_pending();
     "class_field": test_class_field();
     "out_of_order": test_out_of_order();
     "out_of_order_wrap": test_out_of_order_wrap();
