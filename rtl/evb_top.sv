@@ -84,6 +84,7 @@ module evb_top
   handle_t [NumPorts-1:0] desc_handle;
   desc_t [NumPorts-1:0] desc;
   port_mask_t desc_ready;
+  evb_ingress_pkg::desc_pending_t [NumPorts-1:0] desc_pending;
   port_mask_t close_valid;
   frag_close_t [NumPorts-1:0] close;
   port_mask_t in_fragment;
@@ -303,6 +304,7 @@ module evb_top
         .desc_handle_o    (desc_handle[p]),
         .desc_o           (desc[p]),
         .desc_ready_i     (desc_ready[p]),
+        .desc_pending_o   (desc_pending[p]),
         .close_valid_o    (close_valid[p]),
         .close_o          (close[p]),
         .in_fragment_o    (in_fragment[p]),
@@ -400,6 +402,7 @@ module evb_top
       .desc_wr_handle_i       (desc_handle),
       .desc_wr_i              (desc),
       .desc_wr_ready_o        (desc_ready),
+      .desc_pending_i         (desc_pending),
       .desc_rd_valid_i        (desc_rd_valid),
       .desc_rd_port_i         (desc_rd_port),
       .desc_rd_handle_i       (desc_rd_handle),
@@ -462,6 +465,7 @@ module evb_top
       .out_of_order_freed_i  (out_of_order_freed),
       .close_valid_i         (close_valid),
       .close_i               (close),
+      .desc_pending_i        (desc_pending),
       .open_valid_o          (open_valid),
       .open_o                (open),
       .complete_o            (complete),
