@@ -99,8 +99,8 @@ Fragment path
 -------------
 
 Each port keeps two fragment records. The front record is parsed and looked
-up while the back record, already accepted and ended, finishes its cells,
-link writes, descriptor and close. So a port starts the next header while
+up while the back record, already accepted, ended and closed, finishes its
+cells, link writes and descriptor. So a port starts the next header while
 the previous fragment is still being written, and takes one word per cycle
 across fragment boundaries once its fragments are longer than the lookup
 time. The header check is computed when word 2 arrives and the lookup request
@@ -130,12 +130,24 @@ waited four cycles, banks ranked a cycle ahead are reserved for the writes
 and blocked for the reads, so reads that all hit one bank cannot starve the
 writes. The address returns to the port two cycles after acceptance, and the
 cell reaches its bank one cycle later. The port keeps the last four addresses
-and queues one link write per cell from the fifth on. Once the last address
-is back and the last link write is queued, it writes its descriptor into its
-own bank of ``evb_frag_store`` and, one cycle later, closes the fragment. The
-descriptor write always takes its bank at once. The output and walker reads of
-that bank wait for a cycle in which the port does not write, so the close does
-not depend on the read arbitration.
+and queues one link write per cell from the fifth on.
+
+A port closes a fragment in the cycle after it enters the back record, once
+its trailer has been taken and checked, and before its last cells are
+written. The close sets the done flag, returns the unused grant and carries
+the fragment error bit. Once the last address is back and the port's link
+queue is empty, the port writes the descriptor into its own bank of
+``evb_frag_store``. Until then the descriptor is pending. A fragment that
+ends in the front record behind a pending back record closes at once too, so
+a port can hold two pending descriptors. Each descriptor bank refuses a read
+of its port's pending handle, and every read while a second pending
+descriptor waits, as if another reader had won the bank. The handle pool
+holds a release while any port has a pending descriptor of that handle. So
+the last close of an event comes a few cycles after its last trailer, however
+many cells the ports still have to write, and an output that reaches a
+pending descriptor waits for it. The descriptor write always takes its bank
+at once. The output and walker reads of that bank wait for a cycle in which
+the port does not write.
 
 Event table
 -----------

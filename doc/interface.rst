@@ -305,7 +305,10 @@ header beat followed by the fragment's payload beats, then one trailer beat
 with ``tlast``. Word ``k`` of a beat is ``tdata[32k+31:32k]`` and byte 0 is
 ``tdata[7:0]``. ``tkeep`` is all ones on every beat except the last payload
 beat of a fragment, where it marks the bytes of valid payload words. The
-unused words of that beat are zero.
+unused words of that beat are zero. The beats of an event can be separated by
+cycles with ``evt_tvalid_o`` low, for example while the buffer is read for
+other outputs or the last cells of a fragment that ended shortly before are
+still being written.
 
 Event header beat:
 
