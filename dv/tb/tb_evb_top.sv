@@ -1359,6 +1359,7 @@ module tb_evb_top;
   `include "tb_evb_window_tests.svh"
   `include "tb_evb_monitor_tests.svh"
   `include "tb_evb_spy_tests.svh"
+  `include "tb_evb_admission_tests.svh"
 
   // Reset and settings common to every test
   task automatic start_test();
@@ -1491,6 +1492,7 @@ module tb_evb_top;
   `include "tb_evb_window_runs.svh"
   `include "tb_evb_monitor_runs.svh"
   `include "tb_evb_spy_runs.svh"
+  `include "tb_evb_admission_runs.svh"
 
   `undef TB_TEST
 
