@@ -1399,6 +1399,7 @@ module tb_evb_top;
   `include "tb_evb_monitor_tests.svh"
   `include "tb_evb_spy_tests.svh"
   `include "tb_evb_spy_release_tests.svh"
+  `include "tb_evb_admission_tests.svh"
 
   // Reset and settings common to every test
   task automatic start_test();
@@ -1535,6 +1536,7 @@ module tb_evb_top;
   `include "tb_evb_monitor_runs.svh"
   `include "tb_evb_spy_runs.svh"
   `include "tb_evb_spy_release_runs.svh"
+  `include "tb_evb_admission_runs.svh"
 
   `undef TB_TEST
 
