@@ -272,7 +272,9 @@ int event_class_mask(const model_event *event)
     return mask;
 }
 
-int port_expectation(const model_event *event, int port)
+/* The expected ports come from the configuration at the fragment's transfer,
+ * because a load after the drain can change them before the finish. */
+int port_expectation(const model_event *event, const model_fragment *fragment)
 {
     int mask = event_class_mask(event);
     int expected = 0;
@@ -283,7 +285,7 @@ int port_expectation(const model_event *event, int port)
         if (!((mask >> cls) & 1)) {
             continue;
         }
-        if ((class_expected(&evb_model.active, cls) >> port) & 1) {
+        if ((fragment->class_expected[cls] >> fragment->port) & 1) {
             expected = 1;
         } else {
             unexpected = 1;
@@ -991,6 +993,7 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
 {
     model_fragment *fragment;
     int index;
+    int cls;
 
     model_config_advance(first_cycle);
     evb_model.settled = 0;
@@ -1057,8 +1060,10 @@ void evb_model_fragment_words(int port, const uint32_t *words, int count,
         }
     }
 
-    fragment->class_expects_port =
-        (int)((class_expected(&evb_model.active, fragment->cls) >> port) & 1);
+    for (cls = 0; cls < NUM_CLASSES; cls++) {
+        fragment->class_expected[cls] = class_expected(&evb_model.active, cls);
+    }
+    fragment->class_expects_port = (int)((fragment->class_expected[fragment->cls] >> port) & 1);
     fragment->class_single_port = bit_count(class_expected(&evb_model.active, fragment->cls)) == 1;
 
     /* File it under its event. Whether it repeats the port's previous accepted ID

@@ -282,7 +282,7 @@ static int classify_unexpected(model_fragment *fragment)
 static int classify_unaccounted(model_fragment *fragment, int fragment_index)
 {
     model_event *event = &evb_model.events[fragment->event];
-    int expectation = port_expectation(event, fragment->port);
+    int expectation = port_expectation(event, fragment);
     int possible = 0;
 
     if (expectation == PORT_MAYBE_EXPECTED) {

@@ -126,10 +126,11 @@ typedef struct {
     int orphan_required;
     int out_of_window_required;
 
-    /* configuration at the transfer, for the header ID window */
+    /* configuration at the transfer */
     int data_driven;
     uint32_t id_window;
     uint32_t orphan_wait;
+    uint32_t class_expected[NUM_CLASSES];
     int class_expects_port;
     int class_single_port;
     int window_checked;
@@ -547,7 +548,7 @@ void check_supported(int cls);
 void fragment_apply_grant(model_fragment *fragment, const model_config *config, int cls);
 const model_config *event_config(const model_event *event);
 int event_class_mask(const model_event *event);
-int port_expectation(const model_event *event, int port);
+int port_expectation(const model_event *event, const model_fragment *fragment);
 uint32_t class_expected(const model_config *config, int cls);
 uint32_t config_dest_enable(const model_config *config);
 int config_invalid(const model_config *config);

@@ -667,6 +667,74 @@ static void test_unexpected_port(void)
     expect("event with a port its class does not expect is reported", emit(0, &out) != 0);
 }
 
+/* A load after the drain does not change which ports an earlier event expected */
+static void test_unexpected_after_load(void)
+{
+    const fragment *list[NUM_PORTS];
+    int bad = 0;
+
+    restart();
+    write_reg(0x104, 0);
+    write_reg(0x204, 0x1);
+    build_full(parts, list, 40, 6);
+    list[1] = list[2] = list[3] = NULL;
+
+    /* Write the new mask in the cycle of the accept, then send port 1 well before port 0 */
+    bad |= evb_model_reg_write(0x204, 0x2, 0xF, 1, cycle) != 1;
+    evb_model_accept(40LL | (7LL << 32), cycle);
+    cycle += 30;
+    send(1, &parts[1]);
+    cycle += 200;
+    send(0, &parts[0]);
+    encode_event(&out, 0, 0, 40, 7, list, 0x1, 0, 32);
+    bad |= emit(0, &out);
+    evb_model_drained(cycle++);
+
+    /* Send an event under the loaded mask, so the load is active at the finish */
+    cycle += 20;
+    evb_model_accept(42LL | (7LL << 32), cycle);
+    cycle += 30;
+    build_full(parts, list, 42, 6);
+    list[0] = list[2] = list[3] = NULL;
+    send(1, &parts[1]);
+    encode_event(&out, 2, 0, 42, 7, list, 0x2, 0, 32);
+    bad |= emit(2, &out);
+    expect("event of the old mask is allowed after the write", bad == 0);
+    expect("finish after a load that expects the dropped port", evb_model_finish() == 0);
+    expect("FRAGS_DROPPED of port 1 is exactly 1", read_ok(0x414, 1));
+    expect("FRAGS_ACCEPTED of port 1 is exactly 1", read_ok(0x410, 1));
+    expect("LATE_FRAGS of class 0 is exactly 0", read_ok(0x510, 0));
+    expect("LATE_FRAGS of 1 is reported", evb_model_check_read(0x510, 1) != 0);
+
+    /* Send both ports together, so the drop may also be late at the close */
+    restart();
+    write_reg(0x104, 0);
+    write_reg(0x204, 0x1);
+    bad = evb_model_reg_write(0x204, 0x2, 0xF, 1, cycle) != 1;
+    evb_model_accept(41LL | (7LL << 32), cycle);
+    cycle += 30;
+    build_full(parts, list, 41, 6);
+    list[1] = list[2] = list[3] = NULL;
+    evb_model_fragment_words(1, parts[1].words, parts[1].count, cycle,
+                             cycle + parts[1].count - 1);
+    send(0, &parts[0]);
+    encode_event(&out, 1, 0, 41, 7, list, 0x1, 0, 32);
+    bad |= emit(1, &out);
+    evb_model_drained(cycle++);
+    cycle += 20;
+    evb_model_accept(42LL | (7LL << 32), cycle);
+    cycle += 30;
+    build_full(parts, list, 42, 6);
+    list[0] = list[2] = list[3] = NULL;
+    send(1, &parts[1]);
+    encode_event(&out, 2, 0, 42, 7, list, 0x2, 0, 32);
+    bad |= emit(2, &out);
+    expect("event of the old mask is allowed with both ports together", bad == 0);
+    expect("finish after both ports together", evb_model_finish() == 0);
+    expect("FRAGS_DROPPED of port 1 is exactly 1 with both together", read_ok(0x414, 1));
+    expect("LATE_FRAGS of 0 is allowed with both together", evb_model_check_read(0x510, 0) == 0);
+}
+
 /* The class field of a joining fragment is not used */
 static void test_class_on_join(void)
 {
@@ -2856,6 +2924,7 @@ int main(void)
     test_length_error();
     test_previous_accepted();
     test_unexpected_port();
+    test_unexpected_after_load();
     test_class_on_join();
     test_hint();
     test_unsupported_share();
