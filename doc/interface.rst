@@ -458,7 +458,10 @@ Events and handles
 An event is open from the moment it is opened until its close, which happens
 when every expected port has delivered its fragment or when its timeout
 expires. The expected ports of an event are its class's ``EXPECTED_PORTS``
-limited to the ports enabled in ``PORT_ENABLE``. Up to 512 events can be in
+limited to the ports enabled in ``PORT_ENABLE``, in the configuration that
+was active when the event opened. That is also the configuration at the
+transfer of each of its fragments, because a shadowed write takes effect only
+once the block is drained. Up to 512 events can be in
 flight (open, closed and waiting, or being sent). An event keeps its place,
 called its handle, until it has been sent or discarded and every fragment
 accepted for it has ended.
