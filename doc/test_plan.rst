@@ -15,7 +15,8 @@ interface specification, with the tests that check it. A test is named by its
 folder and name, where ``tb`` is the top-level testbench and any other folder
 is a unit testbench. A row without a test says "no test" and gives the reason.
 A test in the known-issues list still runs and still fails for the reason
-given there.
+given there. It is excused only when its sole errors are misses of the
+figures that its line names, and any other failure fails the run.
 
 How a top-level test checks
 ---------------------------
