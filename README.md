@@ -150,62 +150,71 @@ each job, and the chain from the block properties to the unit proofs.
 ## Measured results
 
 Each figure below was printed by the make target named beside it. Every
-figure was measured on the RTL of revision c1a5418, the last change to the
-RTL (later commits change tests, checkers, lists and documents only). Figures
+figure was measured on the RTL of revision 5348a38, the last change to the
+RTL (later commits change tests, the reference model, lists and documents
+only). Figures
 from the top-level testbench come from `make test`, whose tests print
 `FIGURE` lines. The synthesis and layout figures are estimates of the tools
 named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Unit tests and top-level tests at the full build | all pass | 350 passed, 0 failed, and the 3 listed failed as listed | `make test` |
-| Top-level tests at the reduced build under Verilator, from a random start | all pass | 99 passed, 0 failed | `make coverage` |
-| Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 96.6% | `tb/throughput` |
+| Unit tests and top-level tests at the full build | all pass | 386 passed, 0 failed, and the 3 listed failed only on their listed figures | `make test` |
+| Top-level tests at the reduced build under Verilator, from a random start | all pass | 119 passed, 0 failed | `make coverage` |
+| Input `tready` duty, 16 ports at full rate, lengths uniform from 64 B to 16 KiB drawn independently per port, 200,000 cycles, one lossless class holding the whole buffer | at least 98% | 94.4% to 97.2% over seeds 28 to 31 (94.4% at seed 28, the seed of `make test`) | `tb/throughput` (seeds 29 to 31 run with the simulator hook and `+seed`) |
 | The same with each port's lengths drawn in complementary pairs (L, 16,448 B - L) | at least 98% | 100.0% | `tb/throughput_pairs` |
-| Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 16 cycles | `tb/latency` |
+| Last trailer taken to first header beat out, completion order, idle destination, ordinary fragments | at most 24 cycles | 11 cycles | `tb/latency` |
 | The same, 16 empty fragments offered on all ports in one cycle | at most 24 cycles | 11 cycles | `tb/latency` |
+| The same, 16 ports starting fragments of 17, 33 or 100 payload words in one cycle | at most 24 cycles | 11 cycles each | `tb/latency_cells` |
+| The same, an empty or 2-word fragment of the next event right behind a fragment of 65 cells, on one port or on all | at most 24 cycles | 11 cycles each | `tb/latency_follow` |
 | Close after the deadline, shortest timeout, discard and forward | at most 300 cycles | 254 and 265 cycles | `tb/timeout_discard`, `tb/timeout_forward` |
 | Close after the deadline, 100,000-cycle timeout | at most 300 cycles | 250 cycles | `tb/timeout_long` |
 | Lossless fragments dropped, reservations 0, 8,192, 16,384, 24,576 and 32,768 cells | 0 | 0 | `tb/lossless_headroom` |
 | Header rate of the ID lane, short fragments, accepts at one per 16 cycles | 1 per cycle | 1.000 per cycle | `tb/header_rate` |
-| One output, 16 events of 16 fragments of 16 KiB, output always ready, first beat to last | 32 B per beat cycle less framing (31.930) | 31.927 B per beat cycle, 12 idle cycles after the first header | `tb/egress_rate` |
-| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 126.2 B per cycle (31.4 to 31.7 per output) | `tb/egress_rate` |
-| Input `tready` duty as in `tb/throughput`, with `MON_DEST` and `MON_CELLS` set and every prescale 0 | at least 98% | 96.9% | `tb/throughput_monitor_idle` |
+| One output, 16 events of 16 fragments of 16 KiB, output always ready, first beat to last | 32 B per beat cycle less framing (31.930) | 31.926 B per beat cycle, 15 idle cycles after the first header | `tb/egress_rate` |
+| Four outputs busy at once, 32 events of 16 fragments of 4 KiB, every output ready | 128 B per cycle less framing (126.885) | 124.9 B per cycle (30.9 to 31.5 per output) | `tb/egress_rate` |
+| Four outputs released together on twelve identical events of 16 fragments of 4 KiB, so that they walk the banks in step | for information | 124.2 B per cycle (31.0 to 31.7 per output) | `tb/egress_rate_lockstep` |
+| Input `tready` duty as in `tb/throughput`, with `MON_DEST` and `MON_CELLS` set and every prescale 0 | at least 98% | 97.4% | `tb/throughput_monitor_idle` |
 | Input `tready` duty, full rate on every port, every eighth event copied, half the buffer reserved, 50,000 cycles | for information | 97.4% | `tb/throughput_monitor` |
-| Four outputs busy at once with every fourth event copied to one of them | for information | 125.3 B per cycle (31.0 to 31.6 per output) | `tb/egress_monitor` |
+| Four outputs busy at once with every fourth event copied to one of them | for information | 125.1 B per cycle (30.9 to 31.7 per output) | `tb/egress_monitor` |
 | Lossless fragments dropped with copies running near BUSY, trigger-driven, reservations 0 and 16,384 cells | 0 | 0 | `tb/mon_headroom` |
-| Longest spy register access, four outputs busy with long events, jumps to the last and the first cells of a 16 KiB fragment | at most 1,024 cycles, the wait limit | 634 cycles (622 for the backward jump), 14.1 cycles per cell read | `tb/spy_busy_outputs` |
-| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (5,387 of 5,392), 99.9% of branches (1,386 of 1,388), 353 tests | `make coverage` |
-| Cover points | all hit | 115 of 115 in the RTL, 42 of 42 of the test plan, 54 of 59 in the checkers. Four of the five missed are reached by the cover jobs: a walk done with no walk outstanding and a release in the cycle of a primary's done (`sched_hold_cover`), two copies made in one cycle (`sched_monitor_cover`), and a spy whose bank is blocked when its wait reaches the bound (`read_arb_spy_cover`). The walker never sends the first, and the top-level tests at the reduced build meet the other three too seldom. The fifth, a freeze and copies charged in one cycle, is driven by the admission unit test (`admit/admit_spy`), which does not bind that checker | `make coverage` |
+| Longest spy register access, four outputs busy with long events, jumps to the last and the first cells of a 16 KiB fragment | at most 1,024 cycles, the wait limit | 636 cycles (627 for the backward jump), 14.2 cycles per cell read | `tb/spy_busy_outputs` |
+| Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (5,439 of 5,444), 99.8% of branches (1,401 of 1,404), 389 tests | `make coverage` |
+| Cover points | all hit | 126 of 126 in the RTL, 42 of 42 of the test plan, 54 of 59 in the checkers. Four of the five missed are reached by the cover jobs: a walk done with no walk outstanding and a release in the cycle of a primary's done (`sched_hold_cover`), two copies made in one cycle (`sched_monitor_cover`), and a spy whose bank is blocked when its wait reaches the bound (`read_arb_spy_cover`). The walker never sends the first, and the top-level tests at the reduced build meet the other three too seldom. The fifth, a freeze and copies charged in one cycle, is driven by the admission unit test (`admit/admit_spy`), which does not bind that checker | `make coverage` |
 | Mutants | every one killed, proved equal or waived (at most two) | 54 killed, 4 proved equal by eqy at the full build of their units (rows 27, 28, 30 and 52), 2 waived (rows 1 and 20), none surviving; rows 37 and 42 left the table because their lines were rewritten, and rows 41 and 66 replaced them | `make mutants` |
 | Proofs run in CI | all pass | 25 of 25 | `make formal` |
 | Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 86 s and 6,522,187 in 80 s), the ID lane 2,745,624 states in 58 s, out-of-order opens 5,335,519 states in 50 s, held events with copies and the spy 429,736 states in 4 s with reset and 11 s without. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
-| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -66 ps, from the event table's open count to the recent debits of the charge room in admission; 982,417 cells (182,553 registers), area 1,112,642 | `make synth` |
-| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -377 ps, from the least-loaded destination choice of the scheduler to the timeout's generation registers | `make synth` |
-| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +16 ps; 504,206 cells (117,563 registers), area 101,531 | `make pnr-synth` |
+| Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -26 ps, from the widening flag of a class deficit to the deficit in the scheduler's deficit round robin; 996,601 cells (183,245 registers), area 1,114,414 | `make synth` |
+| Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -241 ps, from a port's link queue to a bank queue of the link store | `make synth` |
+| Reduced build, synthesis with the units kept apart, layout estimate | no negative slack | +21 ps; 507,402 cells (117,740 registers), area 101,878 | `make pnr-synth` |
 | Reduced build after routing, unrouted nets and router DRC violations | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
-| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +126.8 ps and +646.8 ps | `make pnr` (`pnr-check`) |
-| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +51.1 ps and +14.2 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, transition and capacitance limit violations, ports driven by a two-stage buffer and loaded with 4 fF under a 150 ps transition limit | 0 and 0 | 0 and 0 | `make pnr` (`pnr-check`) |
+| Reduced build after routing, setup slack at the slow and fast corners | no negative slack | +124.9 ps and +632.7 ps | `make pnr` (`pnr-check`) |
+| Reduced build after routing, hold slack at the slow and fast corners | no negative slack | +41.7 ps and +17.1 ps | `make pnr` (`pnr-check`) |
 | Reduced netlist against the RTL, top level and each unit instance | every partition proved equal | 24 of 24 proved equal | `make equiv-rtl` |
 | Routed reduced netlist against the synthesized netlist | proved equal | proved equal | `make equiv-layout` |
-| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 217 cycles after reset) | `make gatesim` |
+| Reduced netlist, smoke test and control outputs known after an X start | pass | pass (78 checks, no unknown control output in 210 cycles after reset) | `make gatesim` |
 
-`make pnr` took 52 minutes on 3 cores at a low priority while a full-size
+`make pnr` took 65 minutes on 4 cores at a low priority while a full-size
 synthesis and a CI run shared the same machine.
 
 ## Known issues
 
 Each line below is a test that fails, a target that is missed, a check that
 could not be completed, or a case that is still open. The same items stand
-one a line, in the same order, in `dv/known_issues.list`, where the failing
-tests are named, so they run in every `make test` but do not fail it.
+one a line, in the same order, in `dv/known_issues.list`. A failing test
+stands there with the figures it misses in a `figure=` field. It still runs in
+every `make test`, and it is reported as a known issue without failing the run
+only when its sole errors are misses of those figures. Any other failure, such
+as a model mismatch, an assertion, a time-out or a compile failure, fails the
+test and the run.
 
 | Item | Reason |
 |---|---|
-| `tb/throughput` | Input `tready` duty 96.6% against 98%. Release 1.0 measured 97.1% with the same seed. The run now starts only once two ports agree, which shifts the random drift of the ports, and seed 29 gives 95.5% with the ID lane of either revision. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
-| `tb/throughput_monitor_idle` | Input `tready` duty 96.9% against 98% with `MON_DEST` and `MON_CELLS` configured and every prescale 0, on the traffic and reservation of `tb/throughput` and for its reason. The caps take no cells while nothing is copied. |
-| `tb/egress_rate` | One output is idle for 12 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency. Passing the first descriptor and cell straight on cut that to 9 cycles but lowered the input duty of `tb/throughput` from 97.1% to 93.9%, so it was taken out again. With four outputs busy at once, two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Each output now offers its head read and the read behind it, and the arbiter grants two heads in different banks or one output's pair, which raised the figure from 125.8 to 126.2 B per cycle (126.9 needed). Two attempts at the one-output start-up and two at the four-output case did not reach the figure. |
-| Full-build timing | `make synth` misses 600 MHz by 66 ps by the layout estimate, on the path from the event table's open count to the recent debits of the charge room in admission (release 1.0: 3 ps; 80 ps before the spy, from the widening flag of a class deficit in the scheduler's deficit round robin to the deficit). The spy's charge is decided late in the cycle, from its match in the record read, and at first set the latest path into the charge counts (-96 ps). Selecting the next counts among sums built for each set of valid bits left -97 ps, and adding each class's charge to the next cycle's copy charges a cycle ahead, so that the fit is one compare, gave -66 ps. Earlier attempts on the deficit round robin (each deficit held less one, credits registered behind their shift, refilled balances as three-input sums) put its path between -39 ps and -118 ps in runs that differed little. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -377 ps, from the least-loaded destination choice of the scheduler to the timeout's generation registers, and such figures moved by about 100 ps between runs of the same RTL. The reduced build meets the clock after routing. |
+| `tb/throughput` | Input `tready` duty 94.4% to 97.2% over seeds 28 to 31 against 98% (94.4% at seed 28, which `make test` runs). The figure moves by a few percent from seed to seed because it follows the random drift of the ports. Admission keeps every open event whole in the buffer, the fragments its ports have stored and the cells still owed to the others. With lengths drawn independently, the ports drift about 20 events apart, and those events need about 41,000 cells against 32,768, so the leading ports wait for opens. The design description gives this cell budget. With complementary lengths (`tb/throughput_pairs`) the duty is 100%. The admission rule is kept. |
+| `tb/throughput_monitor_idle` | Input `tready` duty 97.4% against 98% with `MON_DEST` and `MON_CELLS` configured and every prescale 0, on the traffic and reservation of `tb/throughput` and for its reason. The caps take no cells while nothing is copied. |
+| `tb/egress_rate` | One output is idle for 15 cycles after the first event's header while the first descriptor and cell are read, because the header leaves in the cycle the event is taken so as not to lengthen the latency, and the first descriptor can still be waiting for its fragment's last cells. Passing the first descriptor and cell straight on cut the wait but lowered the input duty of `tb/throughput`, so it was taken out again. With four outputs busy at once, two cell reads per cycle are shared by four outputs that each need one read every two cycles, so any read that meets a busy bank costs a beat. Each output offers its head read and the read behind it, and the arbiter grants two heads in different banks or one output's pair. The four-output figure is 124.9 B per cycle (126.9 needed), and it depends on where earlier traffic left the cells in the banks: the same RTL gave between 124.0 and 126.2 B per cycle when only the length of the test's first part changed. Four outputs that walk identical events in step give 124.2 B per cycle (`tb/egress_rate_lockstep`). Two attempts at the one-output start-up and two at the four-output case did not reach the figures. |
+| Full-build timing | `make synth` misses 600 MHz by 26 ps by the layout estimate, on the path from the widening flag of a class deficit to the deficit in the scheduler's deficit round robin. Earlier attempts on that path (each deficit held less one, credits registered behind their shift, refilled balances as three-input sums) put it between -39 ps and -118 ps, and the spy's late charge path, which set the worst path of the previous revision (-66 ps), was attempted three times. In the per-endpoint report (ideal clock, unbuffered nets) the worst path is -241 ps, from a port's link queue to a bank queue of the link store, and such figures moved by about 100 ps between runs of the same RTL. The reduced build meets the clock after routing. |
 | Formal | No property is proved on `evb_top`. The block jobs cut the payload out of the proof model and hold one configuration from reset with no register access. `top_block` (reset configuration) found no counterexample in 26 cycles within 4,800 s, and `top_block_free` (a free constant configuration with class timeouts of 1 to 12 cycles) none in 27 cycles within 3,600 s. The properties need 45 to 60 cycles, so both end undecided, and an unbounded attempt at the cell property with PDR reached frame 12 in 35 minutes. `top_reach` shows traffic in the free configuration. The unit proofs discharge every assumption of the cell property except the legal frees and the idle leak check, which only the block jobs check. The scheduler's ID-order proofs with out-of-order opens (`sched_order`, `sched_queue_order`) and `sched_records` end undecided. These run only with `make formal-all`. The block properties are also bound into the top-level testbench as concurrent assertions, and every top-level test runs with them. For monitoring copies and the spy, the total of the cell categories of admission (`admit_totals`) ends undecided after 300 s and runs as an assertion only, and no proof joins the class credits of the outputs to the charges of both holders: the held-cell bound, and that a kept cell is freed exactly once, are checked by assertions in the top-level tests only. The hold proof assumes that the walker reports only walks it has taken, because the hold counts a walk as outstanding from its pick, a few cycles before the walker takes it. |
 | Free-list push buffers | The proof that a bank's push buffer never overflows under legal frees (`alloc_bank_owner`) holds at the formal size only. At the full build it is checked by its assertion in simulation. |
 | Longest timeout | The 60,000,000-cycle timeout is not simulated. `tb/timeout_long` runs a 100,000-cycle timeout. |
