@@ -122,11 +122,17 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision e1d26f2 it passed in
-2,612 s on an 8-core machine, with 728 passed and 0 failed. The lane of
-`lint`, `test` and `mutants` took 2,608 s, the coverage lane 2,013 s and the
-lane of `elab` and `formal` 1,002 s, so CI now takes about 44 minutes against
-the half hour it aims at.
+all targets together. From a fresh clone of revision 02d7823, on an 8-core
+machine that was running a layout and a full-size synthesis at the same time,
+it took 4,516 s and counted 799 passed and 2 failed. `lint`, `test`, `elab`
+and `coverage` passed. The proof of the charge room of admission
+(`admit_room_charges`) ran past the 600 s limit of that run, and passed in
+242 s when run alone with the limit of 1,200 s that `.ci/run` now gives each
+proof. Four mutants whose eqy proofs were keyed to the previous inputs
+(rows 27, 28, 30 and 52) counted as survivors, and were proved equal again on
+the present inputs with `MUTANT_PROVE=1`. The lane of `lint`, `test` and
+`mutants` took 4,509 s and the coverage lane 4,310 s, far above the half hour
+CI aims at.
 
 ### Simulators and builds
 
@@ -182,7 +188,7 @@ named in `tools/README.rst` at the slow ASAP7 corner unless said otherwise.
 | Line and branch coverage of the RTL under Verilator, unit tests and top-level tests at the reduced build | 90% | 99.9% of lines (5,439 of 5,444), 99.8% of branches (1,401 of 1,404), 389 tests | `make coverage` |
 | Cover points | all hit | 126 of 126 in the RTL, 42 of 42 of the test plan, 54 of 59 in the checkers. Four of the five missed are reached by the cover jobs: a walk done with no walk outstanding and a release in the cycle of a primary's done (`sched_hold_cover`), two copies made in one cycle (`sched_monitor_cover`), and a spy whose bank is blocked when its wait reaches the bound (`read_arb_spy_cover`). The walker never sends the first, and the top-level tests at the reduced build meet the other three too seldom. The fifth, a freeze and copies charged in one cycle, is driven by the admission unit test (`admit/admit_spy`), which does not bind that checker | `make coverage` |
 | Mutants | every one killed, proved equal or waived (at most two) | 54 killed, 4 proved equal by eqy at the full build of their units (rows 27, 28, 30 and 52), 2 waived (rows 1 and 20), none surviving; rows 37 and 42 left the table because their lines were rewritten, and rows 41 and 66 replaced them | `make mutants` |
-| Proofs run in CI | all pass | 25 of 25 | `make formal` |
+| Proofs run in CI | all pass | 25 of 25 (24 within the 600 s limit of the CI run, and `admit_room_charges` in 242 s alone under the present 1,200 s limit) | `make formal` |
 | Protocol models | no error within five minutes each | no error, two verifier threads each: the message model in one run per class setup (6,291,151 states in 86 s and 6,522,187 in 80 s), the ID lane 2,745,624 states in 58 s, out-of-order opens 5,335,519 states in 50 s, held events with copies and the spy 429,736 states in 4 s with reset and 11 s without. The message model's liveness, run by hand outside the limit, holds in 426 s and 424 s | `make model` |
 | Full build, 600 MHz (1.667 ns), layout estimate | no negative slack | -26 ps, from the widening flag of a class deficit to the deficit in the scheduler's deficit round robin; 996,601 cells (183,245 registers), area 1,114,414 | `make synth` |
 | Full build, per-endpoint timing report (ideal clock, nets not buffered) | no negative slack | -241 ps, from a port's link queue to a bank queue of the link store | `make synth` |
@@ -225,5 +231,5 @@ test and the run.
 | Interrupt causes at the top level | `CFG_REJECT` cannot meet its clear, and no stimulus at the ports makes the block free a cell twice, so these two causes are tested against their clear in the register unit test only. |
 | Spy wait limit | The proofs bound each spy read's wait for a read slot to 4 cycles in which its bank is free (`read_arb_spy`) and every answer of the spy reader to 1,023 cycles (`spy_reader`), but no proof bounds how often link writes and waiting cell writes block the spy's bank. That the longest access stays within the 1,024-cycle limit rests on `tb/spy_busy_outputs`, whose longest access took 634 cycles with four outputs busy. |
 | Spy read at the wait limit | A spy read that has not been granted when its access reaches the wait limit stays requested until the buffer grants it. After a release and the freeing of the event, that read can read a cell given to another event. Its data is dropped, but its ECC check can count an error of that cell. No working block reaches the limit. |
-| CI run time | `.ci/run` took 2,612 s against the half hour it aims at. The lane of `lint`, `test` and `mutants` is the longest: the 350 tests of `make test` took 1,753 s on two cores, of which the 18 top-level spy tests take about an eighth. |
+| CI run time | `.ci/run` took 4,516 s against the half hour it aims at, on a machine that was also running a layout and a synthesis. The lane of `lint`, `test` and `mutants` is the longest: the 389 tests of `make test` took 3,336 s on two cores. |
 | Later work | The rest of the later work of the requirements is not built: run-control partitions with their own BUSY, and per-link clock domains with asynchronous ingress FIFOs. |
