@@ -518,8 +518,9 @@ drift further apart than that the leading ports wait for opens.
      - about 41,000
      - 20 x 2,060
    * - ``tready`` duty, independent lengths
-     - 97.1%
-     - ``tb/throughput`` (``make test UNIT=tb``)
+     - 94.4% to 97.2%
+     - ``tb/throughput`` at seeds 28 to 31 (``make test UNIT=tb`` runs
+       seed 28)
    * - ``tready`` duty, complementary lengths
      - 100.0%
      - ``tb/throughput_pairs`` (``make test UNIT=tb``)
@@ -785,7 +786,7 @@ idle cycles.
      - ``egress/egress_rate`` (``make test UNIT=egress``)
    * - Payload bytes per cycle, one destination, 16 events of 16 fragments
        of 16 KiB (target 31.930, no idle cycle)
-     - 31.928, 131,360 beats in 131,369 cycles
+     - 31.926, 131,360 beats in 131,375 cycles
      - ``tb/egress_rate`` (``make test UNIT=tb``)
 
 ``evb_buffer`` grants two reads per cycle to different banks, round robin
