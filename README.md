@@ -122,17 +122,10 @@ make lint test elab coverage formal mutants
 `.ci/run` installs what the checks need and runs `make lint`, `test`, `elab`,
 `coverage`, `formal` and `mutants` with an empty home folder, in three lanes
 at once. Its last line gives the tests and proofs that passed and failed in
-all targets together. From a fresh clone of revision 02d7823, on an 8-core
-machine that was running a layout and a full-size synthesis at the same time,
-it took 4,516 s and counted 799 passed and 2 failed. `lint`, `test`, `elab`
-and `coverage` passed. The proof of the charge room of admission
-(`admit_room_charges`) ran past the 600 s limit of that run, and passed in
-242 s when run alone with the limit of 1,200 s that `.ci/run` now gives each
-proof. Four mutants whose eqy proofs were keyed to the previous inputs
-(rows 27, 28, 30 and 52) counted as survivors, and were proved equal again on
-the present inputs with `MUTANT_PROVE=1`. The lane of `lint`, `test` and
-`mutants` took 4,509 s and the coverage lane 4,310 s, far above the half hour
-CI aims at.
+all targets together. From a fresh clone of revision b1540f4, on an 8-core
+machine running nothing else, it took 1,770 s and counted 800 passed and
+0 failed. The lane of `lint`, `test` and `mutants` took 1,767 s, the coverage
+lane 1,530 s and the lane of `elab` and `formal` 679 s.
 
 ### Simulators and builds
 
@@ -229,7 +222,6 @@ test and the run.
 | Protocol model | The out-of-order model checks two classes in two separate runs, and leaves out tombstones, the table, late fragments and liveness, as the protocol models document states. |
 | Reduced-build tests | At the reduced build `tb/header_rate` offers and checks 0.25 headers per cycle (four ports), and the input duty and output rate figures are printed for information only. One header per cycle and the figure targets are checked at the full build. |
 | Interrupt causes at the top level | `CFG_REJECT` cannot meet its clear, and no stimulus at the ports makes the block free a cell twice, so these two causes are tested against their clear in the register unit test only. |
-| Spy wait limit | The proofs bound each spy read's wait for a read slot to 4 cycles in which its bank is free (`read_arb_spy`) and every answer of the spy reader to 1,023 cycles (`spy_reader`), but no proof bounds how often link writes and waiting cell writes block the spy's bank. That the longest access stays within the 1,024-cycle limit rests on `tb/spy_busy_outputs`, whose longest access took 634 cycles with four outputs busy. |
+| Spy wait limit | The proofs bound each spy read's wait for a read slot to 4 cycles in which its bank is free (`read_arb_spy`) and every answer of the spy reader to 1,023 cycles (`spy_reader`), but no proof bounds how often link writes and waiting cell writes block the spy's bank. That the longest access stays within the 1,024-cycle limit rests on `tb/spy_busy_outputs`, whose longest access took 636 cycles with four outputs busy. |
 | Spy read at the wait limit | A spy read that has not been granted when its access reaches the wait limit stays requested until the buffer grants it. After a release and the freeing of the event, that read can read a cell given to another event. Its data is dropped, but its ECC check can count an error of that cell. No working block reaches the limit. |
-| CI run time | `.ci/run` took 4,516 s against the half hour it aims at, on a machine that was also running a layout and a synthesis. The lane of `lint`, `test` and `mutants` is the longest: the 389 tests of `make test` took 3,336 s on two cores. |
 | Later work | The rest of the later work of the requirements is not built: run-control partitions with their own BUSY, and per-link clock domains with asynchronous ingress FIFOs. |
